@@ -1,0 +1,736 @@
+Copertino-TLB interface specification
+=====================================
+
+Copertino-TLB is a second-level translation unit that sits between one core's L1 ITLB and DTLB and the coherent L2. It answers L1 misses from a range TLB, a page TLB and a 1 GiB array, walks RISC-V Sv48 and Sv48x4 page tables and a range table through one AXI4 read master, and applies shootdowns that arrive from the core's fences, from its APB command queue and from a ring that joins the 16 instances on the chip. This document gives everything that is seen at the ports and registers. The RISC-V privileged specification (Supervisor-Level ISA, Sv48 and the virtual-address translation process; Hypervisor Extension, two-stage address translation and Sv48x4) governs every translation and fault that is not stated here.
+
+All ports are synchronous to ``clk``. Widths and types come from ``cpt_pkg``.
+
+Clock and reset
+---------------
+
+There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state. Both are asynchronous and active low, and each goes through a two-flop synchronizer, so the block leaves reset two rising edges after the input is released.
+
+While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low, ``pready`` is low and ``irq`` is low. No port accepts a transfer while the logic behind it is in reset. The first request after reset is accepted normally and misses.
+
+``axi_rst_n`` must be asserted together with the L2 side of the AXI link. It resets only the record of which AXI IDs still owe read data. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
+
+Ports
+-----
+
+.. list-table:: Clock, reset and straps
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 575 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - block reset, asynchronous, active low
+   * - ``axi_rst_n``
+     - in
+     - 1
+     - AXI link reset, asserted with the L2
+   * - ``ctx``
+     - in
+     - 345
+     - ``context_t``: satp, vsatp, hgatp and the three range-table roots
+   * - ``node_id``
+     - in
+     - 4
+     - this instance's position on the ring, static after reset
+
+.. list-table:: L1 request and response ports (``itlb_*`` and ``dtlb_*`` alike)
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``*_req_valid``
+     - in
+     - 1
+     - request valid
+   * - ``*_req_ready``
+     - out
+     - 1
+     - request accepted when high with valid
+   * - ``*_req``
+     - in
+     - 62
+     - ``l1_req_t``
+   * - ``*_resp_valid``
+     - out
+     - 1
+     - response valid, held with a stable payload until ready
+   * - ``*_resp_ready``
+     - in
+     - 1
+     - response accepted when high with valid
+   * - ``*_resp``
+     - out
+     - 104
+     - ``l1_resp_t``
+
+.. list-table:: Fence sideband and L1 invalidate
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``fence_valid``
+     - in
+     - 1
+     - fence request valid
+   * - ``fence_ready``
+     - out
+     - 1
+     - fence accepted when high with valid
+   * - ``fence_req``
+     - in
+     - 84
+     - ``fence_req_t``
+   * - ``fence_done``
+     - out
+     - 1
+     - one-cycle pulse when an accepted fence is complete
+   * - ``l1_inv_valid``
+     - out
+     - 1
+     - invalidate request to both L1 TLBs, held until both have acknowledged
+   * - ``l1_inv``
+     - out
+     - 112
+     - ``cmd_t``, stable while ``l1_inv_valid`` is high
+   * - ``itlb_inv_ack``, ``dtlb_inv_ack``
+     - in
+     - 1 each
+     - one-cycle pulse, exactly once per invalidate, from each L1
+
+.. list-table:: AXI4 read master (AR and R only)
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``axi_arvalid``, ``axi_arready``
+     - out, in
+     - 1
+     - address handshake
+   * - ``axi_arid``
+     - out
+     - 2
+     - one of four IDs, at most one read outstanding per ID
+   * - ``axi_araddr``
+     - out
+     - 56
+     - physical address, 8-byte aligned for a PTE, 64-byte aligned for a range node
+   * - ``axi_arlen``
+     - out
+     - 8
+     - 0 for a PTE, 7 for a range node
+   * - ``axi_arsize``, ``axi_arburst``
+     - out
+     - 3, 2
+     - always 3 (8 bytes) and INCR
+   * - ``axi_arprot``, ``axi_arcache``
+     - out
+     - 3, 4
+     - always 3'b001 (privileged data) and 4'b1111 (write-back, allocate)
+   * - ``axi_rvalid``, ``axi_rready``
+     - in, out
+     - 1
+     - data handshake; ``axi_rready`` is high whenever the block is out of reset
+   * - ``axi_rid``, ``axi_rdata``, ``axi_rresp``, ``axi_rlast``
+     - in
+     - 2, 64, 2, 1
+     - beats of different IDs may interleave; SLVERR and DECERR are errors
+
+.. list-table:: APB4 slave, ring and interrupt
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 12, 32, 4, 3
+     - address, write data, byte strobes (ignored, every write is a full word), protection (ignored)
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - read data, ready (one wait-free cycle), error
+   * - ``ring_in_valid``, ``ring_in_ready``
+     - in, out
+     - 1
+     - flit handshake from the upstream node
+   * - ``ring_in_flit``, ``ring_in_start``
+     - in
+     - 64, 1
+     - flit and start-of-command bit
+   * - ``ring_out_valid``, ``ring_out_ready``
+     - out, in
+     - 1
+     - flit handshake to the downstream node
+   * - ``ring_out_flit``, ``ring_out_start``
+     - out
+     - 64, 1
+     - flit and start-of-command bit
+   * - ``irq``
+     - out
+     - 1
+     - level, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+Payload formats
+---------------
+
+Fields are listed from the most significant bit down.
+
+.. list-table:: ``l1_req_t`` (62 bits)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 61:59
+     - chosen by the L1, never reused on the same port while outstanding
+   * - ``va_page``
+     - 58:7
+     - VA[63:12], or the guest physical address bits 63:12 when V=1 and vsatp is Bare
+   * - ``access``
+     - 6:5
+     - 0 load, 1 store (and AMO), 2 fetch
+   * - ``priv``
+     - 4
+     - effective privilege, 0 U, 1 S
+   * - ``virt``
+     - 3
+     - V, the access is made with virtualization on
+   * - ``sum``
+     - 2
+     - SUM in effect for stage 1 (vsstatus.SUM when V=1, else sstatus.SUM)
+   * - ``mxr``
+     - 1
+     - sstatus.MXR, which applies to both stages
+   * - ``vmxr``
+     - 0
+     - vsstatus.MXR, which applies to the VS stage when V=1
+
+.. list-table:: ``l1_resp_t`` (104 bits)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``tag``
+     - 103:101
+     - tag of the request
+   * - ``result``
+     - 100:99
+     - 0 translation, 1 page fault, 2 guest-page fault, 3 access fault
+   * - ``ppn``
+     - 98:55
+     - host PPN of the requested 4 KiB page
+   * - ``size``
+     - 54:53
+     - page size the L1 may cache: 0 4 KiB, 1 2 MiB, 2 1 GiB
+   * - ``perm_s1``
+     - 52:46
+     - stage-1 leaf bits D A G U X W R (PTE bits 7 to 1), zero without a stage 1
+   * - ``perm_g``
+     - 45:39
+     - G-stage leaf bits D A G U X W R, zero without a G stage
+   * - ``gpa_page``
+     - 38:1
+     - GPA[49:12] of the faulting guest physical access, for guest-page faults
+   * - ``implicit_access``
+     - 0
+     - the guest-page fault happened on an implicit access to a VS page table
+
+On a fault, ``ppn``, ``size``, ``perm_s1`` and ``perm_g`` are zero, and ``gpa_page`` and ``implicit_access`` are zero unless the result is a guest-page fault.
+
+.. list-table:: ``context_t`` (345 bits)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``satp``
+     - 344:281
+     - MODE (4), ASID (16), PPN (44)
+   * - ``vsatp``
+     - 280:217
+     - MODE (4), ASID (16), PPN (44)
+   * - ``hgatp``
+     - 216:153
+     - MODE (4), two zero bits, VMID (14), PPN (44)
+   * - ``range_root_s``
+     - 152:102
+     - enable (1) and address bits 55:6 of the S-stage range-table root node (host physical)
+   * - ``range_root_vs``
+     - 101:51
+     - enable and bits 55:6 of the VS-stage root (guest physical)
+   * - ``range_root_g``
+     - 50:0
+     - enable and bits 55:6 of the G-stage root (host physical)
+
+A MODE of 9 selects Sv48 in satp and vsatp and Sv48x4 in hgatp. Every other MODE value is treated as Bare.
+
+.. list-table:: ``fence_req_t`` (84 bits)
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 83:82
+     - 0 SFENCE.VMA executed with V=0, 1 HFENCE.VVMA (or SFENCE.VMA executed with V=1), 2 HFENCE.GVMA
+   * - ``rs1``
+     - 81:18
+     - rs1 value (a VA, or for HFENCE.GVMA the guest physical address shifted right by 2)
+   * - ``rs1_zero``
+     - 17
+     - rs1 is x0
+   * - ``rs2``
+     - 16:1
+     - rs2 bits 15:0 (ASID, or VMID in bits 13:0)
+   * - ``rs2_zero``
+     - 0
+     - rs2 is x0
+
+.. list-table:: ``cmd_t`` (112 bits), a shootdown command
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 111:109
+     - 1 INV_RANGE, 2 INV_ASID, 3 INV_GPA, 4 INV_VMID, 5 INV_ALL
+   * - ``stage_vs``
+     - 108
+     - for INV_RANGE and INV_ASID, 0 S stage (V=0), 1 VS stage (V=1)
+   * - ``asid_all``
+     - 107
+     - every ASID, global entries included
+   * - ``vmid_all``
+     - 106
+     - every VMID
+   * - ``asid``
+     - 105:90
+     - ASID
+   * - ``vmid``
+     - 89:76
+     - VMID
+   * - ``first_page``
+     - 75:38
+     - first page of the span (VA[47:12] zero-extended, or GPA[49:12])
+   * - ``last_page``
+     - 37:0
+     - last page of the span, inclusive
+
+Lookups
+-------
+
+The two ports are served round-robin when both are valid. A request is accepted only while one of eight slots, shared by both ports, is free, and while the front end is not held by a shootdown, a fill or a context change. ``ready`` can depend on the other port's ``valid``. A slot is freed when its response is accepted.
+
+A request whose handshake is in cycle n gets its response valid in cycle n+3 when it hits in the range TLB, the 1 GiB array or the page TLB (4 KiB or 2 MiB), when its regime is Bare, and when it faults at lookup, provided that its port's response output is free. The front end accepts one request per cycle whatever mix of page sizes it sees. A response that cannot be sent at once waits in its slot. Responses are tagged and leave in any order, one per cycle per port.
+
+The regime of a request comes from V and the context snapshot (below).
+
+.. list-table:: Translation regimes
+   :header-rows: 1
+   :widths: 10 22 22 46
+
+   * - V
+     - satp or vsatp
+     - hgatp
+     - Regime
+   * - 0
+     - satp Bare
+     - any
+     - Bare: PPN = VA[55:12], size 4 KiB, no permission bits. VA bits 63:56 set give an access fault.
+   * - 0
+     - satp Sv48
+     - any
+     - S (Sv48)
+   * - 1
+     - vsatp Bare
+     - Bare
+     - Bare, as above
+   * - 1
+     - vsatp Sv48
+     - Bare
+     - VS (Sv48, guest physical = host physical)
+   * - 1
+     - vsatp Bare
+     - Sv48x4
+     - G (Sv48x4 only)
+   * - 1
+     - vsatp Sv48
+     - Sv48x4
+     - VS+G (two-dimensional)
+
+Two faults are found at lookup without a walk. In the S, VS and VS+G regimes, a VA whose bits 63:47 are not all equal gives a page fault. In the G regime, guest physical address bits 63:50 that are not zero give a guest-page fault with ``gpa_page`` = GPA[49:12] and ``implicit_access`` = 0.
+
+Every hit and every walk answer is checked against the request's own access, privilege, SUM and MXR, in this order:
+
+1. A fault found by the walk before the stage-1 leaf (an invalid or reserved PTE, a misaligned superpage, an AXI error, a G-stage fault on a VS page-table read).
+2. The stage-1 leaf. A load needs R, or X with MXR (for V=1, sstatus.MXR or vsstatus.MXR). A store needs W and D. A fetch needs X. Every access needs A. A U-mode access needs U. An S-mode access to a U page faults when it is a fetch or when SUM is clear. A failure is a page fault.
+3. A fault in the G-stage translation of the final guest physical address.
+4. The G-stage leaf, where every access counts as U-mode. A load needs R, or X with sstatus.MXR. A store needs W and D. A fetch needs X. Every access needs A and U. A failure is a guest-page fault carrying the GPA page.
+
+A and D are never written by the block (Svade). The RISC-V specification lets an implementation cache a leaf whose A or D bit is clear, so software that sets A or D must execute a fence for that page before the access can succeed. A hit whose G-stage check fails is sent to the walker, because the response must carry the GPA, which the TLBs do not store. Every other failed check on a hit is answered at once.
+
+The page size in a response is the smaller of the two stages' leaf sizes, capped at 1 GiB. A range hit reports 4 KiB. A 512 GiB leaf reports 1 GiB.
+
+Context snapshot
+~~~~~~~~~~~~~~~~
+
+Lookups, walks, restarts, fills and range searches all use one registered snapshot of ``ctx``. The block samples ``ctx`` every cycle. When the sample differs from the snapshot, the block stops accepting requests, lets every accepted request, walk, fill and range search finish with the old snapshot, and then loads the new one. A request accepted in cycle n is therefore translated with the context that was on ``ctx`` in cycle n-1. Changes of satp.ASID and of the modes take effect this way without a fence, as the RISC-V specification requires.
+
+Page walks
+----------
+
+A miss is handed to one of four walk slots. A miss whose page and regime equal those of a running walk that has not answered joins it, so two requests for one page cost one walk and one fill, and each still gets its own permission check. When all four walk slots are busy, misses wait in their slots.
+
+Sv48 walks follow the RISC-V specification with the root at satp.PPN (vsatp.PPN for VS). PTE address = table PPN x 4096 + VPN[i] x 8. A PTE is reserved, and the walk ends with a page fault, when V is clear, when W is set with R clear, when any of bits 63:54 is set (the N and PBMT extensions are not implemented), when a non-leaf PTE has any of D, A or U set, when a non-leaf PTE is found at level 0, and when a superpage leaf is misaligned. A leaf is legal at every level, including level 3 (512 GiB).
+
+Sv48x4 walks follow the Hypervisor Extension. The G-stage root is 16 KiB at hgatp.PPN with an 11-bit index (GPA[49:39]). Every VS page-table address is translated through the G stage as an implicit read, which needs R, A and U at the G leaf. A G-stage fault there is a guest-page fault with ``implicit_access`` = 1 and the GPA of the VS PTE. A nested walk makes at most 24 reads per attempt and a single-stage walk at most 4. Walk caches only shorten this.
+
+Every read is one AXI read of 8 bytes. An SLVERR or DECERR response to any read of a walk ends it with an access fault.
+
+A walk that ends without a fault before its stage-1 leaf, and whose leaf has A set at both stages, is cached. 4 KiB and 2 MiB entries go to the page TLB and 1 GiB entries, and 1 GiB pieces of 512 GiB leaves, go to the 1 GiB array. A combined VS+G entry is cut at the smaller of the two leaf sizes and records its VS leaf size. Faulting walks are not cached. At most one fill waits, and a fill that finds it taken is dropped, which costs only a later miss.
+
+Every walk carries the epoch that was current when it started, and its fill is written only if that epoch is still current. A shootdown that covers a running walk marks it to restart, and the mark is checked when the walk answers. A walk can take one more attempt for each covering command applied while it runs, so a stream of covering commands postpones its answer.
+
+Shootdown commands
+------------------
+
+Commands come from the fence port, the APB command queue and the ring. The block applies one at a time.
+
+.. list-table:: What a command invalidates
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Command
+     - Entries invalidated
+   * - INV_RANGE
+     - stage S (``stage_vs`` = 0) or stage VS and VS+G entries of ``vmid`` (``stage_vs`` = 1) whose leaf span overlaps [first_page, last_page], of ``asid`` and not global, or of every ASID with ``asid_all``
+   * - INV_ASID
+     - INV_RANGE over the whole address space
+   * - INV_GPA
+     - stage G entries of ``vmid`` whose span overlaps the GPA span, and every VS+G entry of ``vmid`` (every VMID with ``vmid_all``)
+   * - INV_VMID
+     - every VS, G and VS+G entry of ``vmid`` (every VMID with ``vmid_all``)
+   * - INV_ALL
+     - everything, walk caches included
+
+An entry's span is its page rounded down to its leaf size, so a 4 KiB piece of a 2 MiB guest page, or a 1 GiB piece of a 512 GiB leaf, is dropped by a command that names any page of the leaf. Range entries are dropped whole on any overlap. Walk-cache entries are dropped by context (every entry of the command's contexts). A G-stage command also drops walk-cache entries of its VMID at both stages.
+
+The fences map onto commands as follows. The VMID of HFENCE.VVMA is hgatp.VMID on ``ctx`` in the cycle the fence is accepted. For HFENCE.GVMA the GPA page is rs1[47:10].
+
+.. list-table:: Fence mapping
+   :header-rows: 1
+   :widths: 22 13 13 52
+
+   * - Fence
+     - rs1
+     - rs2
+     - Command
+   * - SFENCE.VMA
+     - x0
+     - x0
+     - INV_ASID, stage S, ``asid_all``
+   * - SFENCE.VMA
+     - x0
+     - ASID
+     - INV_ASID, stage S, ``asid``
+   * - SFENCE.VMA
+     - VA
+     - x0
+     - INV_RANGE, stage S, one page, ``asid_all``
+   * - SFENCE.VMA
+     - VA
+     - ASID
+     - INV_RANGE, stage S, one page, ``asid``
+   * - HFENCE.VVMA
+     - as above
+     - as above
+     - the same four, stage VS, with the current VMID
+   * - HFENCE.GVMA
+     - x0
+     - x0
+     - INV_VMID, ``vmid_all``
+   * - HFENCE.GVMA
+     - x0
+     - VMID
+     - INV_VMID
+   * - HFENCE.GVMA
+     - GPA
+     - x0
+     - INV_GPA, one page, ``vmid_all``
+   * - HFENCE.GVMA
+     - GPA
+     - VMID
+     - INV_GPA, one page
+
+A fence is accepted only while no other fence is in progress. ``fence_done`` pulses once per fence, after its command is complete at this node. Fences are never sent on the ring.
+
+Completion and the ordering rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A command is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before it started has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
+
+The L1 invalidate carries the command. For INV_RANGE and INV_ASID the span is widened to 512 GiB boundaries (first_page rounded down, last_page rounded up to a multiple of 2^27 pages), because an L1 can hold a 4 KiB or 1 GiB piece of a larger leaf that the command names elsewhere. An L1 drops every entry that the widened command covers: for G-stage commands, every entry with V=1 of the VMID.
+
+Per-node figures: a node completes a command within 300 cycles of starting it, whatever walks are in flight. A command that finds the engine busy also waits for the one in progress.
+
+Registers
+---------
+
+APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``pready`` high. A write to a read-only register, an access to an unmapped address, a push to a full queue and an unknown opcode answer PSLVERR and change nothing. Reserved bits read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43540100
+     - [31:16] 0x4354, [15:8] major version 1, [7:0] minor version 0
+   * - 0x004
+     - NODE_ID
+     - RO
+     - strap
+     - [3:0] ``node_id``
+   * - 0x010
+     - CMD_BASE_LO
+     - RW
+     - 0
+     - [31:12] address bits 31:12
+   * - 0x014
+     - CMD_BASE_HI
+     - RW
+     - 0
+     - [17:0] address bits 49:32
+   * - 0x018
+     - CMD_LEN_LO
+     - RW
+     - 0
+     - [31:0] length in bytes, bits 31:0
+   * - 0x01C
+     - CMD_LEN_HI
+     - RW
+     - 0
+     - [18:0] length bits 50:32
+   * - 0x020
+     - CMD_ASID
+     - RW
+     - 0
+     - [15:0] ASID, [16] all ASIDs
+   * - 0x024
+     - CMD_VMID
+     - RW
+     - 0
+     - [13:0] VMID, [16] all VMIDs
+   * - 0x028
+     - CMD_OP
+     - WO
+     - 
+     - [2:0] opcode, [4] VS stage. A write pushes the staged command
+   * - 0x030
+     - SUBMIT_SEQ
+     - RO
+     - 0
+     - [15:0] sequence number given to the last pushed command
+   * - 0x034
+     - COMPLETE_SEQ
+     - RO
+     - 0
+     - [15:0] every command up to this number has completed everywhere
+   * - 0x038
+     - STATUS
+     - RO
+     - 0
+     - [2:0] queue occupancy, [3] queue full, [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ
+   * - 0x03C
+     - FAIL_ACK
+     - WO
+     - 
+     - [0] write 1 to acknowledge the pending failure
+   * - 0x040
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] command complete, [1] command failed, [2] error bit set
+   * - 0x044
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x048
+     - TIMEOUT
+     - RW
+     - 0
+     - [31:0] cycles before an outstanding command fails, 0 disables
+   * - 0x04C
+     - ERROR
+     - W1C
+     - 0
+     - [0] range node malformed, [1] range read AXI error, [2] range tree too deep, [3] ring partial command dropped, [4] ring unknown opcode
+
+Writing CMD_OP pushes the staged command into a four-entry queue and gives it the next sequence number (SUBMIT_SEQ + 1, wrapping at 16 bits). The first page is the base address bits 47:12 for S and VS commands and bits 49:12 for INV_GPA. The last page is (base + length - 1) bits 49:12 for a nonzero length, saturating at the top of the address space, and equals the first page for a length of zero. INV_ASID, INV_VMID and INV_ALL ignore base and length.
+
+COMPLETE_SEQ advances in order. When a command returns while an older one of this node is still outstanding, the older one is retired as failed first. A command also fails when it has not returned within TIMEOUT cycles. A failed command sets FAILED_SEQ, STATUS bit 6 and IRQ_STATUS bit 1, and COMPLETE_SEQ stays below it until software writes FAIL_ACK. Software therefore never sees a lost command as done. Its late return is dropped by sequence number.
+
+Ring
+----
+
+Nodes form a unidirectional ring. Each link carries one 64-bit flit per cycle with valid/ready and a start-of-command bit. A command is three flits: the header (start bit set), the first page and the last page. A purge marker is one header flit with opcode 0.
+
+.. list-table:: Header flit
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 63:61
+     - command opcode, 0 for a purge marker
+   * - ``stage_vs``, ``asid_all``, ``vmid_all``
+     - 60, 59, 58
+     - as in ``cmd_t``
+   * - ``initiator``
+     - 57:54
+     - node ID of the initiator
+   * - ``seq``
+     - 53:38
+     - initiator's sequence number
+   * - ``asid``
+     - 37:22
+     - ASID
+   * - ``vmid``
+     - 21:8
+     - VMID
+   * - reserved
+     - 7:0
+     - zero
+
+The second and third flits carry first_page and last_page in bits 37:0, with the other bits zero.
+
+A node refuses flits from upstream only when its receive buffer, which holds two commands, is full. A node applies a ring command, then moves it to a forwarding register and sends it downstream, so a command that reaches its initiator again has been applied at every node. The initiator retires it without applying it. A command from the local queue is applied locally first and then forwarded. It may start when the engine and the forwarding register are free and the receive buffer holds at most one command, and it goes ahead of ring commands then. Fences use the engine whenever it is free, so a node whose downstream neighbour is held in reset still completes its own fences. Commands from one initiator stay in order, because every node is first-in first-out. A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
+
+After reset a node sends a purge marker, starts none of its own commands until the marker returns, and drops every returning command that carries its own ID until then. A marker that has not returned within TIMEOUT cycles is sent again. Commands from two initiators may cross on the ring, and each node applies them in the order they reach it. Both complete everywhere.
+
+The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
+
+Range table
+-----------
+
+A range table is a B-tree of 64-byte nodes, each read as one aligned eight-beat burst. The three roots are in ``ctx``. The S and G roots and the addresses in S and G tables are host physical. VS-table addresses are guest physical and are translated through the G table.
+
+.. list-table:: Node words (8 bytes each)
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Word
+     - Content
+   * - 0
+     - header: [0] valid, [1] leaf, [3:2] count (keys of an internal node, 1 to 3, or descriptors of a leaf, 1 or 2), other bits zero
+   * - 1 to 3, internal
+     - keys, page numbers in [37:0], strictly increasing
+   * - 4 to 7, internal
+     - child node addresses, bits 55:6 in [55:6]; child i covers pages from key i-1 (inclusive) up to key i (exclusive)
+   * - 1 to 6, leaf
+     - descriptor d in words 1+3d to 3+3d: base page [37:0], inclusive limit page [37:0], and a word with the PPN offset in [43:0] and the permission bits D A G U X W R in [62:56]
+
+A page P inside a descriptor translates to PPN = (P + offset) mod 2^44. A node with the valid bit clear, a count out of range, unsorted keys, a limit below the base or any reserved bit set is malformed. A malformed node, an AXI error in any beat, or a tree deeper than eight levels ends the search without a fill and sets the matching ERROR bit. A search that finds no descriptor ends without a fill and without an error. The range table must agree with the page tables, which is the software's duty: a range entry only serves later lookups.
+
+Where requests meet
+-------------------
+
+.. list-table:: Outcomes when requests meet on one address or resource
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - two ports, same page, both miss
+     - one walk, both requests attached, each answered with its own permission check, in either order
+   * - a miss on a page whose walk has already answered
+     - a new walk, or a hit if the fill has been written
+   * - a hit and a fill on the same set
+     - the lookup sees the old or the new contents, both of them translations of the same memory
+   * - a fill and a shootdown
+     - a fill from a walk that started before the command's epoch bump is never written after it; a bump and a fill in the same cycle resolve for the bump
+   * - a walk's answer and a covering command
+     - the mark is checked at the answer; a mark in the answer's cycle restarts the walk
+   * - a lookup during a command
+     - requests wait (ready low) from the command's start to its completion at this node
+   * - a context change with requests outstanding
+     - accepted requests finish with the old snapshot; new requests wait for the new one
+   * - a fence, a queue command and a ring command at one node
+     - the engine takes them round-robin, one at a time, with the local-command rule of the ring section
+   * - two commands from different initiators on the ring
+     - each node applies them in arrival order; both complete everywhere
+   * - a range hit and a page hit for one page
+     - the range hit is used
+   * - a core reset with reads outstanding
+     - the owed beats are dropped after reset and their IDs are reused only after their last beat
+
+Figures
+-------
+
+.. list-table:: Targets of the specification
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Item
+     - Figure
+   * - range, 1 GiB or 4 KiB hit, handshake to response valid
+     - 3 cycles
+   * - 2 MiB hit
+     - 4 cycles or fewer
+   * - lookup rate, any mix of hits
+     - one per cycle
+   * - reads per walk attempt
+     - 4 single-stage, 24 nested
+   * - average reads per nested walk, random accesses in a 1 GiB guest region
+     - 8 or fewer
+   * - one node's shootdown, from its start
+     - 300 cycles
+   * - one command around a 16-node idle ring
+     - 5,000 cycles
+   * - standard cells, excluding SRAM macros
+     - 38,000

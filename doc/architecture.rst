@@ -1,0 +1,459 @@
+Copertino-TLB architecture
+==========================
+
+Copertino-TLB is the second-level TLB of one core. It sits between the core's
+L1 ITLB and DTLB and the coherent L2, and the same build is placed once beside
+each of the sixteen cores. An L1 miss arrives on one of two request ports and
+is answered from a 32-entry range TLB, a 1,024-entry page TLB in SRAM or an
+eight-entry array of 1 GiB pages. When all of them miss, the block walks the
+Sv48 or Sv48x4 page tables through its own AXI4 read master, and afterwards
+searches the range table in the background. Shootdowns come from the local
+core's fences, from the APB command queue and from a ring that joins all
+sixteen instances, and one shootdown engine applies all of them.
+
+One clock (575 MHz, ASAP7) drives the whole block, so there are no clock-domain
+crossings. There are two active-low resets, the core reset ``rst_n`` and the
+AXI link reset ``axi_rst_n`` (see `Reset`_). Sv48, Sv48x4, the PTE format and
+the faults follow *The RISC-V Instruction Set Manual, Volume II: Privileged
+Architecture*, sections "Sv48: Page-Based 48-bit Virtual-Memory System",
+"Virtual Address Translation Process" and, in the hypervisor extension chapter,
+"Two-Stage Address Translation". Ports, registers, the range-table and ring
+formats and the ordering rules that software relies on are in the interface
+specification, and this document does not repeat them.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 46 12
+
+   * - Unit
+     - Module
+     - Job
+     - Status
+   * - Lookup front end
+     - ``cpt_lookup``, ``cpt_context_table``
+     - Arbitrates the two L1 ports, runs the three-stage lookup pipeline,
+       owns the eight request slots, the two response outputs, the context
+       snapshot and the eight-entry context table
+     - built
+   * - Page TLB
+     - ``cpt_page_tlb``
+     - Four SRAM ways of 256 x 128 bits for 4 KiB and 2 MiB pages, valid
+       bits in flops, the 1 GiB array, fill and invalidation
+     - built
+   * - Page walker
+     - ``cpt_page_walker``, ``cpt_walk_step``, ``cpt_fill_queue``
+     - Four walk slots on one step datapath, joins, fill queue, epoch and
+       restart marks
+     - built for Sv48, nested walks not yet
+   * - AXI read master
+     - ``cpt_axi_read``
+     - Four-ID pool, R routing by ID, range-walker port, owed-beat tracking
+       across a core reset
+     - built
+   * - Walk caches
+     - ``cpt_walk_cache`` (two instances)
+     - Stage-1 partial-translation cache and G-stage cache, 16 entries each
+     - not built yet
+   * - Range TLB
+     - ``cpt_range_tlb``
+     - 32 range entries in flops, compare, select and offset add, tree-PLRU,
+       overlap match for shootdowns
+     - not built yet
+   * - Range walker
+     - ``cpt_range_walker``
+     - Background B-tree search after a page-walk fill, range TLB fill
+     - not built yet
+   * - Shootdown engine
+     - ``cpt_shootdown``
+     - Applies one command at a time from three sources, epoch bump, probe
+       or scan, L1 invalidate
+     - not built yet
+   * - Ring node and registers
+     - ``cpt_ring_node``, ``cpt_regs``
+     - Flits, receive buffer, forwarding, injection, retirement, purge and
+       timeout, APB registers and command queue, interrupt
+     - not built yet
+
+Until the missing units exist, the top level ties their outputs off. The range
+TLB never hits, the range walker never reads, nothing holds the front end or
+invalidates, the fence port never accepts a fence, the ring is stopped and
+every APB access ends with PSLVERR. A walk that needs the G stage (regimes
+``XLATE_G`` and ``XLATE_VSG``) answers with an access fault and fills nothing
+until Sv48x4 walks are built.
+
+Types, widths and the permission-check functions live in ``cpt_pkg``, and the
+top is ``cpt_top``. The SRAM sits behind ``cpt_ram_1rw``, wide enabled register
+banks behind ``cpt_clock_gate`` and each reset behind ``cpt_reset_sync``
+(asynchronous assert, synchronous release). The assertions of each unit are in
+a bound checker module ``cpt_<unit>_checker`` under ``rtl/checkers``.
+
+Lookup pipeline
+---------------
+
+The front end takes one request per cycle from the two ports, round-robin when
+both are valid. A request is accepted only while one of the eight slots shared
+by the two ports is free, so a hit never has to wait for space. Every request
+holds its slot until its response has been accepted. Responses are tagged and
+come back in any order, one per request.
+
+A request whose handshake completes in cycle n is answered in cycle n+3 on any
+hit, whatever the page size, and the pipeline keeps accepting one request per
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - n+1 (stage 1)
+     - The key (stage, ASID, VMID, page) is formed from the request and the
+       snapshot. Ways 0 to 2 are read at row page[7:0] and way 3 at row
+       page[16:9]. The range TLB and the 1 GiB array compare and select.
+   * - n+2 (stage 2)
+     - SRAM data arrives and each way compares its tag. The range TLB adds its
+       offset. The hit is chosen (range, then 1 GiB, then the SRAM ways) and
+       its permissions are checked for the request.
+   * - n+3 (stage 3)
+     - The response is valid on its port, or waits in its slot if that port's
+       output is still busy.
+
+Requests that need no table, a bare translation and the faults decided by the
+address alone (a non-canonical VA, for example), are answered in n+3 as well.
+A hit whose stage-1 check fails is answered at once with a page fault. A hit
+whose only failure is the G-stage check goes to the walker as a miss, because
+a guest-page fault must report the GPA and the TLB does not store it. Every
+other miss waits in its slot and is offered to the walker, oldest first.
+
+The page TLB is four single-port macros of 256 rows by 128 bits, one per way,
+so all four are read in the same cycle. Ways 0 to 2 hold 4 KiB pages indexed by
+page[7:0]. Way 3 is indexed by page[16:9] and holds either a 4 KiB or a 2 MiB
+page, each with its full tag, which is why a 2 MiB hit costs no second probe.
+For example, VA 0x7f1234567000 (page 0x7f1234567) reads row 0x67 of ways 0 to
+2, where the tag is page[37:8], and row 0xa2 of way 3, where the tag is
+page[37:17] with page[8:0], zero for a 2 MiB entry. As a result 2 MiB pages are
+direct-mapped, 256 of them.
+
+An entry contains the tag, stage (S, VS, G or VS+G), full ASID and VMID, page
+size, leaf size, PPN and the stage-1 and G-stage permissions. The 1,024 valid
+bits are flops, so an invalidation never writes the SRAM and INV_ALL takes one
+cycle. A 4 KiB fill chooses among its four candidates, an invalid one first and
+otherwise by LFSR, and a 2 MiB fill goes to way 3. A fill first clears any
+candidate that already matches the same key, so there are no duplicates. The
+1 GiB array is eight fully associative flop entries with round-robin
+replacement. It also holds the 1 GiB pieces of 512 GiB leaves, with the leaf
+size recorded.
+
+The SRAM has one user per cycle, by priority invalidation, fill, lookup. When
+the page TLB needs the SRAM it blocks the front end for one cycle
+(``ptlb_lookup_block``), so stage 1 is empty when the fill or invalidation
+read takes place. Compare and select of the flop arrays happen in the same
+cycle, so a fill that lands after stage 1 cannot change a match already made.
+
+Context table and context snapshot
+----------------------------------
+
+Every unit translates with one registered copy of the context inputs (satp,
+vsatp, hgatp and the three range-table roots), the snapshot. The front end
+samples the inputs every cycle. When the sample differs from the snapshot, it
+stops accepting requests and loads the new snapshot only once no slot is busy,
+the pipeline is empty, the walker has no walk or fill and the range walker is
+idle. Lookups, walks, restarts and range searches therefore never mix two
+contexts.
+
+For example, the kernel writes satp while slot 5 waits for a walk. The front
+end stops accepting in the next cycle. The walk answers, its fill is written,
+slot 5's response is accepted, the snapshot loads, and requests flow again
+under the new ASID once the context table has recomputed its current indices
+one cycle later.
+
+The flop structures (1 GiB array now, range TLB and walk caches later) hold a
+3-bit context index instead of 30 bits of ASID and VMID, which saves about
+2,000 flops with their comparators. The table has eight entries of V, ASID and
+VMID. It registers the indices of the two current contexts, V=0 (satp.ASID,
+VMID 0) and V=1 (vsatp.ASID, hgatp.VMID), together with a mask of the contexts
+sharing each one's V and VMID, which global entries match through. A fill looks
+up its context when it writes and allocates an entry if needed. The victim is
+never a current context. Evicting a valid entry invalidates every flop entry
+with that index in the same cycle, except one being filled with it. Walks
+carry full ASID and VMID and resolve the index only when they fill, so an
+index is never reused under a walk in flight. The page TLB keeps full ASID and
+VMID in its SRAM entries. For a shootdown the table turns the command's ASID
+and VMID into a vector of matching contexts.
+
+Page walker
+-----------
+
+The walker has four walk slots that share one step datapath
+(``cpt_walk_step``). The datapath serves one event per cycle, a returning PTE
+first because it cannot wait, otherwise the start of a walk. Each walk holds
+its page, regime, the mask of front-end slots attached to it, its start epoch,
+its restart mark, the level and table address, an attempt count, and the
+two-dimensional state that nested walks will use.
+
+A waiting miss whose page and regime equal those of a running walk joins it
+instead of starting another, unless that walk has already answered. Because all
+walks use the snapshot, equal regimes mean equal contexts. The walk produces
+the leaf with both stages' permissions, or a fault that does not depend on the
+access (a reserved PTE, a misaligned superpage, or an AXI error, which is an
+access fault). Every attached slot then checks the leaf against its own access
+type, privilege, SUM and MXR. A store that joined a load's walk to a
+copy-on-write page (R=1, W=0) therefore still gets a page fault. A and D are
+never written, so A clear, or D clear on a store, is a page fault, which the
+privileged specification allows.
+
+The answer gives the PPN of the requested 4 KiB page and the size (4 KiB,
+2 MiB or 1 GiB, and a 512 GiB leaf answers as 1 GiB). A walk that ended
+without an access-independent fault and whose leaf has A set queues one fill:
+4 KiB and 2 MiB pages to the SRAM ways, 1 GiB and 512 GiB leaves to the 1 GiB
+array, always with the leaf size. The fill queue has one entry, and a fill
+that finds it full is dropped. A queued fill is offered only while its epoch is
+current and no bump happens in the same cycle, and a stale fill is dropped.
+
+The epoch is a 16-bit counter that the shootdown engine bumps. At a bump the
+walks that the command covers get a restart mark. The mark is checked when the
+walk answers, not when its read returns, and a mark and an answer in the same
+cycle resolve in favor of the mark. A marked walk drops its results, restarts
+with the new epoch and counts one more attempt. The shootdown engine never
+waits for walks.
+
+A nested walk alternates between the G-stage translation of each VS table
+address and the VS read itself, then translates the final GPA, up to 24 reads.
+G-stage faults, including U clear at the G leaf and GPA bits 63:50 set, are
+guest-page faults that report the GPA page. A walk's bound is 24 reads per
+nested attempt and 4 per single-stage attempt, each read within the memory's
+latency bound plus at most one range-node burst of delay, and every covering
+command applied during the walk adds one attempt. A steady stream of covering
+commands can therefore postpone a walk.
+
+AXI read master
+---------------
+
+Page walks issue single 8-byte reads (ARLEN 0), at most one per walk at a
+time. IDs come from a pool of four, and each ID has at most one read
+outstanding, so R beats of different IDs may interleave and are routed by RID.
+The range walker reads whole 64-byte nodes as one aligned eight-beat burst
+(ARLEN 7). It has lower priority and takes an ID only while fewer than four
+walks are active, and it holds at most one. RREADY is high whenever the master
+is out of reset. An error response ends a page walk with an access fault. A
+range burst may report its error before the last beat, and the rest of the
+burst is still drained.
+
+The L2 is not reset with the core. For each ID, a flop that says whether the
+ID still owes read data is reset only by the link reset (``axi_rst_n``,
+asserted together with the L2). A core reset clears the walks and the pool's
+ownership but keeps these flops. After ``rst_n`` releases, beats on an owing
+ID are accepted and dropped up to that read's RLAST, and the ID is not handed
+out again before. Without this, a new walk given ID 1 right after the reset
+would take the old walk's PTE as its own.
+
+Walk caches (not built yet)
+---------------------------
+
+Both caches have 16 fully associative flop entries with PLRU replacement, and
+the step datapath looks one of them up per cycle. The stage-1 cache is tagged
+by context index, level and VA prefix and returns the host PPN of the
+next-level table, so a hit skips both the stage-1 reads above it and their
+G-stage translations. The G-stage cache is tagged by context index, level and
+GPA prefix and holds non-leaf G entries and G leaves of guest page-table pages.
+Walk caches are invalidated by context only, which over-flushes but needs no
+range compare. A G-stage command flushes both caches' entries of its VMID,
+because stage-1 entries under V=1 embed G-stage results. For random accesses in
+a 1 GiB guest region the upper VS levels hit the stage-1 cache and the upper G
+levels hit the G cache, and we expect five or six reads per walk.
+
+Range TLB and range walker (not built yet)
+------------------------------------------
+
+A range entry contains a 36-bit base VPN, a 36-bit inclusive limit VPN, a
+44-bit PPN offset, both stages' permissions, the context index, stage and
+valid. The limit is the last page of the range, so a range that ends at the
+top of the 48-bit space can be written. Each entry has two comparators,
+base <= X and Y <= limit. A lookup drives X = Y = page and hits when both hold
+and the context matches. A shootdown drives X with its last page and Y with
+its first, which is the overlap test with inclusive limits, and so reuses the
+lookup comparators while the front end is held. Several hits select the lowest
+index. Replacement is tree-PLRU over 31 bits, updated on every hit. A range hit
+reports a 4 KiB page. G entries hold GPA ranges below 2^48 and serve V=1
+lookups with vsatp bare. A VS+G entry is the intersection of a VS range and a G
+range.
+
+The range walker starts after a page-walk fill when the relevant root is
+enabled, and runs one search at a time. A trigger that arrives while it is busy
+is dropped. It processes a node beat by beat as the burst returns, so no node
+buffer is needed. A malformed node, an AXI error or a tree deeper than eight
+levels ends the search without a fill and sets a sticky status bit. For V=1 it
+first finds the G range of the GPA, then searches the VS table, translating
+each VS node address through a G range (the last one is reused while it covers
+the node). The fill is the intersection of the two ranges with offset o1 + o2,
+or the G range alone when vsatp is bare. The range table must agree with the
+page tables. This is the software's duty, because the page walk answers the
+request and the range entry serves only later lookups.
+
+Shootdown (not built yet)
+-------------------------
+
+The commands are INV_RANGE (stage S or VS, one ASID or all, VMID, first and
+last page), INV_ASID, INV_GPA, INV_VMID and INV_ALL. Commands that name an
+ASID spare global entries. Local fences are turned into the same commands and
+never travel on the ring. The engine applies one command at a time in five
+steps:
+
+#. It holds the front end and waits for the pipeline and any fill being
+   written to drain, at most four cycles.
+#. It bumps the epoch and marks the walks the command covers, and any range
+   search in progress becomes stale. An S or VS command covers the walks of a
+   matching context whose page lies in its span widened to 512 GiB boundaries,
+   because the leaf of a walk may be as large as 512 GiB. A G-stage command
+   covers every V=1 walk of its VMID, and INV_ALL covers all walks.
+#. It invalidates overlapping range entries (whole entries, also on partial
+   overlap), the matching 1 GiB and walk-cache entries, and for a G-stage
+   command every VS+G entry of the VMID. In the page TLB it clears, probes or
+   scans, as described below.
+#. At the same time, it waits until every response produced before step 2 has
+   been accepted by the L1, then raises the L1 invalidate and waits for both
+   acknowledges. For an S or VS command that names addresses, the L1
+   invalidate carries the span widened to 512 GiB boundaries, because the L1
+   may hold a 4 KiB piece of a larger leaf.
+#. When steps 3 and 4 are both done, the command is complete at this node. A
+   fence gets its done pulse, and a ring or queue command moves to the ring
+   node's forwarding register. The front end is released.
+
+INV_ALL clears the valid flops in one cycle. An S or VS span of 16 pages or
+fewer is probed, one cycle per page, each probe reading ways 0 to 2 at
+page[7:0] and way 3 at page[16:9]. Everything else scans all 256 rows at one
+row per cycle: longer spans, INV_ASID and INV_VMID, every G-stage command, and
+VS commands while split entries may exist. G-stage commands always scan,
+because VS+G entries are indexed by GVA and no GPA probe can find them.
+
+A VS+G entry caches GVA to host PA at the smaller of the two leaf sizes. When
+that is smaller than the VS leaf (a 2 MiB guest page backed by 4 KiB host
+pages), the entry is a split piece. A sticky flag records that split pieces
+may exist, and a scan that finds none still valid clears it. Every entry,
+split or not, matches a command on its whole leaf span, its page rounded down
+to its leaf size, so a fence anywhere in a 2 MiB guest page or a 512 GiB leaf
+removes every piece of it.
+
+For example, INV_RANGE asid=0x2a vmid=3 base=0x7f0000000000 len=64GiB stage=VS
+covers pages 0x7f0000000 to 0x7f0ffffff. That is far over 16 pages, so the page
+TLB is scanned. Walks of that context with pages from 0x7f0000000 to
+0x7f7ffffff are marked, and the L1 invalidate carries the same widened span.
+
+Walk-cache fills and range fills carry their start epoch like page-TLB fills,
+and a bump and a fill in the same cycle resolve in favor of the bump. At 16
+bits the epoch cannot wrap within a walk's bound, and an assertion checks
+this. With the restart mark, the epoch lets a command complete without waiting
+for walks in flight.
+
+Ring (not built yet)
+--------------------
+
+A command travels as three 64-bit flits: a header (opcode, stage, flags,
+initiator node ID, 16-bit sequence number, ASID, VMID), the first page and the
+last page. A start bit on the link marks the header. A receiver that sees a
+start flit in the middle of a command drops the partial command, so a
+neighbour's reset cannot shift the framing.
+
+Each node has a receive buffer for two commands, the engine's holding register
+and a separate forwarding register. A node forwards a command only after its
+own invalidation is complete, by moving it from the engine to the forwarding
+register, so a command that returns to its initiator is done everywhere. The
+initiator retires it without applying it again. A node refuses flits from
+upstream only when its receive buffer is full. Ring and queue commands start
+in the engine only when the forwarding register is free. A queue command may
+start when the engine is free and the receive buffer holds at most one
+command, and then it goes ahead of ring commands. Every injection therefore
+leaves a free place on the ring, and the ring cannot deadlock. Fences use the
+engine whenever it is free, so a downstream node held in reset, which leaves a
+finished command stuck in the forwarding register, cannot hang the local
+core's fences. Every node is first-in first-out, so commands from one initiator
+stay in order.
+
+The initiator retires commands in sequence order. A return that skips an older
+command still outstanding means the older one was lost, so the older command
+is retired as failed first. A command that has not returned after TIMEOUT
+cycles (zero disables the timeout) is also retired as failed. A failure sets an
+error status bit and raises the interrupt, and a late return of that command is
+dropped by its sequence number. COMPLETE_SEQ advances over commands that
+succeeded and stays below a failed command until software acknowledges the
+failure. For example, node 5 sends commands 7 and 8, node 9 is reset while it
+holds 7, and 8 comes back. Command 7 is retired as failed, and COMPLETE_SEQ
+stays at 6 until software acknowledges, after which it moves to 8.
+
+A node in reset accepts and sends no flits and loses the commands it held, and
+their initiators see them fail. After reset a node sends a purge marker around
+the ring. Until the marker returns it starts none of its own commands and drops
+every returning command that carries its own ID. Because every node is
+first-in first-out, all commands from before the reset arrive ahead of the
+marker. A lost marker is sent again on timeout. The Murphi ring model
+(``make model``, run outside CI) describes these rules at the smallest size at
+which commands collide.
+
+Reset
+-----
+
+``rst_n`` resets all control state: valid bits, slots, the snapshot, walks, the
+fill queue, the context table, the epoch and, once built, the command queue and
+the ring buffers. SRAM contents need no reset because the valid bits are flops.
+While ``rst_n`` is asserted every valid and ready output is low, including
+ARVALID and RREADY. ``axi_rst_n`` resets only the per-ID owed-data flops of the
+AXI master and is asserted together with the L2. Both resets are synchronized
+in the top level. After ``rst_n`` releases, the first snapshot is loaded from
+the context inputs before any request is accepted, so the first request waits
+a few cycles and then misses.
+
+A link reset without a core reset is not handled yet. Walks waiting for reads
+that the L2 dropped would never be answered.
+
+Budgets
+-------
+
+The targets are the customer's. None of the figures below has been measured
+yet. The ``targets`` test (``make targets``) will report latency and rate, and
+the cell count will come from ``make synth``, which does not exist yet. The
+other columns are the plan's estimates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Item
+     - Target
+     - How it is met
+   * - Standard cells, SRAM excluded
+     - 38,000
+     - About 33,000 estimated, with clock gates on the enabled banks and
+       context indices in the flop arrays
+   * - Range or 4 KiB hit
+     - 3 cycles, one per cycle
+     - Pipeline above
+   * - 2 MiB hit
+     - 4 cycles
+     - Way 3 read at the 2 MiB row in stage 1, so 3 cycles
+   * - Shootdown at one node, from the start of the command
+     - 300 cycles
+     - Scan of 256 rows plus about 12, with the L1 acknowledge hidden under
+       the scan
+   * - Shootdown over 16 nodes on an otherwise idle ring
+     - 5,000 cycles
+     - 16 x (about 270 + 3 flit cycles), about 4,370
+   * - Reads per nested walk, random accesses in 1 GiB
+     - 8
+     - Walk caches, about 5 or 6 expected
+
+A command that finds the engine busy also waits for the command in progress.
+That wait is reported as its own figure and is not part of the 300 cycles.
+
+The cell estimate by unit is range TLB 9,500, page TLB 5,000, walk caches
+5,000, page walker and AXI master 4,000, front end 3,500, ring node and
+registers 2,700, shootdown engine 2,000 and range walker 1,500. About 13,000 of
+the roughly 15,600 flops are in enabled banks, and ASAP7 has no enable flop.
+Without clock gates each enabled bit would cost a mux-class cell and the total
+would pass 45,000. Every enabled bank wider than a few bits is therefore
+written through ``cpt_clock_gate``, and the layout configuration must allow
+the clock-gate cells, which the stock ASAP7 flow marks as don't-use. Synthesis
+should be run as soon as the range TLB exists, because it is the largest
+unit.

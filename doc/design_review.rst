@@ -1,0 +1,232 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by reviewers who had no part in it and
+were given only the requirements and the plan, and who worked concrete cases
+through it step by step (DR-1 to DR-13). A second review went through the plan
+again in the same way and found SR-1 to SR-6.
+
+Where a covering unit is not built yet, the row names the planned test. The
+Murphi models run under ``make model``, outside CI, and ``make synth`` does
+not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - VMID 3 holds a combined 4 KiB entry for guest page V, reached through
+       GPA page G and stored in row V[7:0]. The hypervisor moves G and issues
+       INV_GPA for that one page. The probe read row G[7:0] only, so the entry
+       survived and later hits used the old host frame.
+     - data corruption
+     - Every G-stage command (INV_GPA, INV_VMID) scans all 256 rows and drops
+       every VS+G entry of its VMID and every G entry that overlaps its span.
+       A scan still fits the 300-cycle figure.
+     - dv/unit/page_tlb (scan match rules for G-stage commands). Not built
+       yet: cpt_shootdown and nested walks. Planned test ``gpa_combined``.
+   * - DR-2
+     - A guest 2 MiB page backed by 4 KiB host pages is cached as 4 KiB
+       combined pieces in many rows. The guest write-protects it and fences
+       the superpage base address. The probe found one piece, and the others
+       stayed writable.
+     - data corruption
+     - Combined entries record their VS leaf size and match on the whole
+       leaf. A sticky flag marks that split pieces may exist, and while it is
+       set VS address commands scan. A scan that finds none clears the flag.
+     - dv/unit/page_tlb (leaf-size match, split flag). Not built yet:
+       cpt_shootdown (probe or scan choice). Planned test
+       ``vs_split_fence``.
+   * - DR-3
+     - Page P is copy-on-write (R=1, W=0). A load miss starts a walk and a
+       store miss to P joins it. Both were given the walk's result, so the
+       store got write access. A fetch joining a load, or requests with
+       different SUM, fail the same way.
+     - data corruption
+     - The walk returns the leaf with both stages' permissions, and every
+       attached slot runs its own permission check.
+     - dv/unit/page_walker, dv/unit/lookup (per-slot check at the front end),
+       ``join_ro_store``.
+   * - DR-4
+     - A lookup matches range entry i in stage 1. In the same cycle the range
+       walker refills entry i as the PLRU victim, and stage 2 selects the new
+       offset, giving an address from the wrong range. The 1 GiB array has
+       the same hazard.
+     - data corruption
+     - Compare and select of the flop arrays happen in the same cycle
+       (stage 1), and only the offset add is left for stage 2.
+     - Pipeline model (``make model``). Not built yet: cpt_range_tlb.
+       Planned test dv/unit/range_tlb ``fill_during_lookup``.
+   * - DR-5
+     - Walk W's leaf PTE returns in cycle t while the step datapath serves
+       another walk. A covering INV_RANGE marks W in cycle t. Only data of
+       reads still outstanding was dropped, so W answered at t+2 with the old
+       PTE after the L1 invalidate had been acknowledged.
+     - data corruption
+     - The restart mark is checked when the walk answers, and a mark and an
+       answer in the same cycle resolve in favor of the mark.
+     - dv/unit/page_walker (mark and answer in the same cycle), pipeline model
+       (``make model``). Planned: the fill and shootdown proof under
+       ``make formal``, which does not exist yet.
+   * - DR-6
+     - A walk for page Y inside a 2 MiB page holds the old leaf. A fence
+       names page X of the same superpage and covers only walks at X, so the
+       walk for Y answers with the stale superpage after the command
+       completed.
+     - data corruption
+     - S and VS commands cover walks whose page lies in the span widened to
+       leaf boundaries. The plan widened to 1 GiB, and SR-3 raised this to
+       512 GiB.
+     - dv/unit/page_walker (the widening check of SR-3).
+   * - DR-7
+     - On 16 nodes, odd nodes run long scans while even nodes inject until
+       the odd receive buffers are full. Every node then refuses upstream
+       while holding a finished command it cannot forward, and nothing moves.
+     - hang
+     - A node refuses upstream only when its receive buffer is full. A queue
+       command starts only when the engine is free and the buffer holds at
+       most one command, and then goes ahead of ring commands, so each
+       injection leaves a free place on the ring.
+     - Ring model (``make model``: deadlock freedom, bounded waiting). Not
+       built yet: cpt_ring_node. Planned test ``ring_saturate`` on the
+       16-node ring testbench.
+   * - DR-8
+     - Node X sends two of the three flits of command K and is reset. Its
+       next header was taken as K's last page, and every later command
+       through the next node was read one flit out of place. SUBMIT_SEQ also
+       restarted at 0, so an old command of X still on the ring could retire
+       a new one early.
+     - data corruption, hang
+     - A start bit marks the header, and a receiver drops a partial command
+       when a start flit arrives. After reset a node sends a purge marker,
+       starts none of its own commands until the marker returns, and drops
+       returning commands with its own ID until then.
+     - Ring model with node reset (``make model``). Not built yet:
+       cpt_ring_node. Planned test ``ring_node_reset``.
+   * - DR-9
+     - A nested walk is restarted by an INV_GPA during its last read, and the
+       same command flushes the walk caches, so the retry needs 24 more
+       reads, 48 against a bound of 24. Page migration, a stream of G-stage
+       commands for one VMID, restarts such walks again and again.
+     - hang, invariant
+     - The bound is stated per attempt (24 reads nested, 4 single-stage),
+       with one more attempt for each covering command applied during the
+       walk, and the walk checker counts attempts. Sustained covering
+       commands therefore postpone walks. Exact per-walk GPA tracking was rejected for its cost (about 2,400
+       cells).
+     - Not built yet: cpt_shootdown and nested walks. Planned test
+       ``gpa_migration`` with the per-attempt walk bound check.
+   * - DR-10
+     - With a 2 MiB hint per set, touching 256 consecutive 2 MiB pages sets
+       every hint. Every lookup then blocks the next cycle's accept, and range
+       and 4 KiB hits run at one per two cycles.
+     - missed target
+     - Way 3 is indexed by the 2 MiB row and holds 4 KiB or 2 MiB pages with
+       full tags, and ways 0 to 2 hold 4 KiB pages. All four macros are read
+       in the same cycle, so every hit takes three cycles at one lookup per
+       cycle. This replaces the required 4 KiB-then-2 MiB probe, which cannot
+       sustain one 2 MiB lookup per cycle on single-port macros, and makes
+       2 MiB pages direct-mapped (256 of them).
+     - dv/unit/page_tlb (way organization), ``targets`` (latency and rate).
+   * - DR-11
+     - Recounting the flops gives about 15,600, about 13,000 of them in
+       enabled banks. The stock ASAP7 flow infers no clock gates and ASAP7
+       has no enable flop, so each enabled bit costs a mux-class cell, about
+       47,000 cells against 38,000.
+     - missed target
+     - ``cpt_clock_gate`` on every wide enabled bank, with the clock-gate
+       cells allowed in the layout configuration, and a context table so the
+       flop arrays hold a 3-bit index instead of ASID and VMID. The estimate
+       is now about 33,000.
+     - ``make synth``, which does not exist yet.
+   * - DR-12
+     - Stage 2 as planned was a 32-way select (about 0.55 ns), a 44-bit add
+       (about 1.2 ns) and setup, about 1.95 ns against a 1.739 ns period.
+     - missed target
+     - The select moves into stage 1 with the compare (about 1.5 ns), and
+       the add stays alone in stage 2 (about 1.45 ns). This is also the fix
+       for DR-4.
+     - ``targets`` (latency and rate, and range hits once cpt_range_tlb is
+       built). Timing: ``make synth``, which does not exist yet.
+   * - DR-13
+     - A ring command reaching a node whose engine is busy with a local scan
+       waits about 270 cycles. Three such nodes push a 16-node shootdown from
+       about 4,370 to about 5,180 cycles.
+     - missed target
+     - INV_ALL clears the valid flops in one cycle. The per-node figure is
+       counted from the start of the command in the engine, the 16-node
+       figure is measured on an otherwise idle ring, and the wait behind
+       another command is reported as a separate figure. An engine that joins
+       scans, with one match unit per resident command, was rejected for its
+       cost (about 2,400 cells).
+     - Not built yet: cpt_shootdown, cpt_ring_node. Planned: shootdown
+       figures in ``targets`` on the 16-node ring testbench.
+   * - SR-1
+     - The kernel switches satp while misses are outstanding. Walks already
+       running answer with the old satp and waiting ones with the new, and a
+       fill or range search finishing after the switch can file an entry
+       under the wrong ASID.
+     - data corruption
+     - One context snapshot serves lookups, walks, restarts and range
+       searches. When the context inputs change, the front end stops
+       accepting and loads the new snapshot only when no request, fill or
+       range search still uses the old one.
+     - dv/unit/lookup (context snapshot), ``context_switch``. The range
+       search part is not built yet: cpt_range_walker. Planned: the same
+       ``context_switch`` test with range tables enabled.
+   * - SR-2
+     - The L1 holds a 4 KiB piece of a guest 2 MiB page, taken from a split
+       combined entry. The guest fences another address in that page. This
+       block drops all pieces, but the L1 invalidate names only the fenced
+       page, so the L1 keeps its piece.
+     - data corruption
+     - For S and VS commands that name addresses, the L1 invalidate carries
+       the span widened to 512 GiB boundaries.
+     - Not built yet: cpt_shootdown. Planned test ``l1_inv_span``.
+   * - SR-3
+     - A 512 GiB leaf, with walk coverage widened only to 1 GiB boundaries.
+       A fence at an address in the leaf but outside the walk's 1 GiB region
+       misses the walk, and a 1 GiB piece of the leaf in the 1 GiB array
+       survives the fence.
+     - data corruption
+     - Walk coverage is widened to 512 GiB boundaries. Every cached entry,
+       the 1 GiB array included, records its leaf size and matches a command
+       on the span of the whole leaf.
+     - dv/unit/page_walker (512 GiB widening of walk coverage),
+       dv/unit/page_tlb (match on the leaf span). Not built yet:
+       cpt_shootdown. Planned top-level test ``fence_in_large_leaf``.
+   * - SR-4
+     - The core is reset while a PTE read is outstanding on ID 1, and the L2
+       is not. After reset a new walk gets ID 1 and takes the old beat, which
+       the L2 still delivers, as its own PTE.
+     - data corruption
+     - The per-ID owed-data state sits in flops reset only by the AXI link
+       reset (``axi_rst_n``, asserted with the L2). After ``rst_n`` the owed
+       beats are drained up to RLAST before the ID is used again.
+     - dv/unit/page_walker (core reset with reads outstanding),
+       ``reset_mid_traffic``.
+   * - SR-5
+     - An initiator sends commands 7 and 8. Command 7 is lost at a node that
+       is reset, 8 returns, and COMPLETE_SEQ moves to 8, so software takes 7
+       as done everywhere.
+     - data corruption
+     - A return that skips an older outstanding command first retires the
+       older one as failed. COMPLETE_SEQ stays below a failed command until
+       software acknowledges the failure.
+     - Ring model (``make model``). Not built yet: cpt_ring_node, cpt_regs.
+       Planned test ``complete_seq_lost``.
+   * - SR-6
+     - A downstream node is held in reset. A finished ring command that
+       cannot be forwarded stays in the engine, so the local core's fences
+       never complete.
+     - hang
+     - Finished commands move to a separate forwarding register. Ring and
+       queue commands start only when it is free, and fences use the engine
+       whenever the engine is free.
+     - Ring model (``make model``). Not built yet: cpt_ring_node,
+       cpt_shootdown. Planned test ``fence_ring_held``.

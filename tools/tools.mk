@@ -14,3 +14,6 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cpt_cl
 
 # Versions
 TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# Team tools that the per-landing checks need on PATH
+TEAM_TOOLS = poppy gatesyn

@@ -1,0 +1,260 @@
+# Copertino-TLB build and checks
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+.DELETE_ON_ERROR:
+.SECONDARY:
+
+include tools/tools.mk
+
+NPROC := $(shell nproc)
+BUILD := build
+
+# File lists
+TOP_LIST := rtl/cpt_top.f
+CHECKER_LIST := rtl/cpt_checkers.f
+UNIT_LIST := dv/unit/units.list
+TESTS_LIST := dv/tests.list
+KNOWN_LIST := dv/known_failures.list
+TOP_TB_LIST := dv/tb/tb.f
+
+# Open lint tools
+VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
+SLANG_LINT := slang -f lint/slang.args
+
+# Verilator test builds start every register from a random value. Verilator
+# draws its own seed when given 0, so runs use the test seed plus one.
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique --build-jobs 2
+VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
+
+# Wall-clock limit, in seconds, of one build or one run
+RUN_LIMIT := 900
+
+.PHONY: ci check-tools lint test test-runs elab mutants targets model FORCE
+
+ci:
+	@rc=0; \
+	for step in lint test elab mutants; do \
+	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; rc=1; }; \
+	done; \
+	exit $$rc
+
+# The team tools, Verilator and slang come with the machine and are never
+# installed here
+check-tools:
+	@rc=0; \
+	for tool in $(TEAM_TOOLS) verilator slang; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool is not on PATH" >&2; rc=1; }; \
+	done; \
+	exit $$rc
+
+# Lint
+
+LINT_DIR := $(BUILD)/lint
+
+lint:
+	@mkdir -p $(LINT_DIR)
+	@rc=0; \
+	check() { \
+	  name=$$1; shift; \
+	  if timeout $(RUN_LIMIT) "$$@" >$(LINT_DIR)/$$name.log 2>&1; then \
+	    echo "PASS lint $$name"; \
+	  else \
+	    cat $(LINT_DIR)/$$name.log; echo "FAIL lint $$name"; rc=1; \
+	  fi; \
+	}; \
+	check verilator $(VERILATOR_LINT) -f $(TOP_LIST) --top-module cpt_top; \
+	check verilator-checkers $(VERILATOR_LINT) -f $(TOP_LIST) -f $(CHECKER_LIST) --top-module cpt_top; \
+	check slang $(SLANG_LINT) -f $(TOP_LIST) --top cpt_top; \
+	check slang-checkers $(SLANG_LINT) -f $(TOP_LIST) -f $(CHECKER_LIST) --top cpt_top; \
+	exit $$rc
+
+# Tests
+
+TEST_DIR := $(BUILD)/test
+VL_DIR := $(TEST_DIR)/verilator
+
+UNITS := $(sort \
+  $(if $(wildcard $(UNIT_LIST)),$(shell sed -e 's/#.*//' $(UNIT_LIST))) \
+  $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f)))
+
+# One word per line of the tests list: top.NAME.SEED, or bad.N where a line
+# cannot be read
+TOP_RUNS := $(if $(wildcard $(TESTS_LIST)),$(shell awk \
+  '{ sub(/\#.*/, "") } NF == 0 { next } \
+   $$1 ~ /^[A-Za-z0-9_-]+$$/ && $$2 ~ /^[0-9]+$$/ { print "top." $$1 "." $$2; next } \
+   { print "bad." NR }' $(TESTS_LIST)),nolist)
+
+SIMULATORS := $(SIM_NAME) verilator
+
+RESULTS := $(foreach r,$(addprefix unit.,$(UNITS)) $(filter top.%,$(TOP_RUNS)), \
+  $(foreach s,$(SIMULATORS),$(TEST_DIR)/$(r).$(s).res)) \
+  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out top.%,$(TOP_RUNS))))
+
+# The C model files named in the top-level file list are compiled as C and
+# linked into the Verilator build, which would otherwise compile them as C++
+VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+MODEL_CFLAGS := -O2 -I dv/model -I $(VERILATOR_ROOT_DIR)/include/vltstd
+C_FILE := '\.(c|cc|cpp)[[:space:]]*$$'
+
+# $(1) name, $(2) seed, $(3) simulator, $(4) result file, $(5) command
+define run_test
+mkdir -p $(dir $(4)); \
+log=$(4:.res=.log); \
+timeout $(RUN_LIMIT) $(5) >$$log 2>&1; rc=$$?; \
+if [ $$rc -eq 124 ]; then detail="wall-clock limit of $(RUN_LIMIT) s"; \
+elif [ $$rc -ne 0 ]; then detail="exit $$rc"; \
+elif ! grep -q 'TEST PASSED' $$log; then detail="no TEST PASSED"; \
+else detail=; fi; \
+printf '%s\t%s\t%s\t%s\t%s\t%s\n' '$(1)' '$(2)' '$(3)' \
+  "$$([ -z "$$detail" ] && echo PASS || echo FAIL)" "$$detail" "$$log" >$(4)
+endef
+
+# $(1) name, $(2) seed, $(3) simulator, $(4) result file, $(5) reason
+define fail_test
+mkdir -p $(dir $(4)); \
+printf '%s\t%s\t%s\t%s\t%s\t%s\n' '$(1)' '$(2)' '$(3)' FAIL "$(5)" - >$(4)
+endef
+
+# Verilator builds, one per testbench
+$(VL_DIR)/unit.%.status: FORCE
+	@mkdir -p $(@D)
+	@if [ ! -f dv/unit/$*/tb.f ]; then echo "missing dv/unit/$*/tb.f" >$@; \
+	elif timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f dv/unit/$*/tb.f --top-module tb_$* \
+	  -Mdir $(VL_DIR)/unit.$* -o sim >$(VL_DIR)/unit.$*.log 2>&1; then echo ok >$@; \
+	else echo "build failed, see $(VL_DIR)/unit.$*.log" >$@; fi
+
+$(VL_DIR)/top.status: FORCE
+	@mkdir -p $(@D) $(VL_DIR)/model
+	@rm -f $(VL_DIR)/model/*.o
+	@if [ ! -f $(TOP_TB_LIST) ]; then echo "missing $(TOP_TB_LIST)" >$@; \
+	elif ! (for c in $$(grep -E '\.c[[:space:]]*$$' $(TOP_TB_LIST)); do \
+	  cc $(MODEL_CFLAGS) -c -o $(VL_DIR)/model/$$(basename $$c .c).o $$c || exit 1; \
+	done) >$(VL_DIR)/model.log 2>&1; then echo "model build failed, see $(VL_DIR)/model.log" >$@; \
+	elif ! { grep -vE $(C_FILE) $(TOP_TB_LIST) >$(VL_DIR)/tb_top.f || true; \
+	  timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_top.f \
+	  $$(ls $(CURDIR)/$(VL_DIR)/model/*.o 2>/dev/null) \
+	  $$(grep -E '\.(cc|cpp)[[:space:]]*$$' $(TOP_TB_LIST) | sed 's|^|$(CURDIR)/|') \
+	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_top \
+	  -Mdir $(VL_DIR)/top -o sim >$(VL_DIR)/top.log 2>&1; }; then echo "build failed, see $(VL_DIR)/top.log" >$@; \
+	else echo ok >$@; fi
+
+# Unit testbenches
+$(TEST_DIR)/unit.%.$(SIM_NAME).res: FORCE
+	@if [ ! -f dv/unit/$*/tb.f ]; then \
+	  $(call fail_test,unit:$*,1,$(SIM_NAME),$@,missing dv/unit/$*/tb.f); \
+	else \
+	  $(call run_test,unit:$*,1,$(SIM_NAME),$@,$(call SIM,dv/unit/$*/tb.f,tb_$*,1) +seed=1); \
+	fi
+
+$(TEST_DIR)/unit.%.verilator.res: $(VL_DIR)/unit.%.status
+	@if [ "$$(cat $<)" != ok ]; then \
+	  $(call fail_test,unit:$*,1,verilator,$@,$$(cat $<)); \
+	else \
+	  $(call run_test,unit:$*,1,verilator,$@,$(VL_DIR)/unit.$*/sim $(call VERILATOR_RUN_OPTS,1) +seed=1); \
+	fi
+
+# Top-level tests: the stem is NAME.SEED
+plusargs = $$(awk -v n=$(1) -v s=$(2) '{ sub(/\#.*/, "") } $$1 == n && $$2 == s \
+  { for (i = 3; i <= NF; i++) printf " %s", $$i; exit }' $(TESTS_LIST))
+
+$(TEST_DIR)/bad.%.res: FORCE
+	@$(call fail_test,$(TESTS_LIST):$*,-,-,$@,line is not NAME SEED [PLUSARGS])
+
+$(TEST_DIR)/nolist.res: FORCE
+	@$(call fail_test,$(TESTS_LIST),-,-,$@,missing $(TESTS_LIST))
+
+$(TEST_DIR)/top.%.$(SIM_NAME).res: FORCE
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ ! -f $(TOP_TB_LIST) ]; then \
+	  $(call fail_test,$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,missing $(TOP_TB_LIST)); \
+	else \
+	  $(call run_test,$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,\
+	    $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) +test=$$name +seed=$$seed \
+	    $(call plusargs,$$name,$$seed)); \
+	fi
+
+$(TEST_DIR)/top.%.verilator.res: $(VL_DIR)/top.status
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ "$$(cat $<)" != ok ]; then \
+	  $(call fail_test,$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,$$(cat $<)); \
+	else \
+	  $(call run_test,$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,\
+	    $(VL_DIR)/top/sim $(call VERILATOR_RUN_OPTS,$$seed) +test=$$name +seed=$$seed \
+	    $(call plusargs,$$name,$$seed)); \
+	fi
+
+test-runs: $(RESULTS)
+
+# Known failures still run. Their result is printed and counted apart, and a
+# known failure that passes is reported so that its line can be removed.
+test:
+	@rm -f $(TEST_DIR)/*.res $(TEST_DIR)/*.log
+	@$(MAKE) --no-print-directory -k -j$(NPROC) test-runs || true
+	@for r in $(RESULTS); do \
+	  [ -f $$r ] || printf '%s\t-\t-\tFAIL\tdid not run\t-\n' $$(basename $$r .res) >$$r; \
+	done
+	@awk -F '\t' -v known_list=$(KNOWN_LIST) ' \
+	  BEGIN { \
+	    while ((getline line < known_list) > 0) { \
+	      sub(/#.*/, "", line); \
+	      if (split(line, words, " ") == 0) continue; \
+	      reason = line; sub(/^[ \t]*[^ \t]+[ \t]*/, "", reason); \
+	      if (reason == "") { printf "FAIL        %s: no reason for %s\n", known_list, words[1]; failed++; continue } \
+	      known[words[1]] = reason; \
+	    } \
+	  } \
+	  { \
+	    label = $$1 ($$1 ~ /^unit:/ || $$2 == "-" ? "" : " seed=" $$2) ($$3 == "-" ? "" : " [" $$3 "]"); \
+	    if ($$4 == "PASS" && ($$1 in known)) { printf "KNOWN PASS  %s: known failure now passes\n", label; passed++; fixed++ } \
+	    else if ($$4 == "PASS") { printf "PASS        %s\n", label; passed++ } \
+	    else if ($$1 in known) { printf "KNOWN FAIL  %s: %s (%s)\n", label, $$5, known[$$1]; known_failed++ } \
+	    else { printf "FAIL        %s: %s%s\n", label, $$5, $$6 == "-" ? "" : " (" $$6 ")"; failed++ } \
+	  } \
+	  END { \
+	    printf "%d known failures still failing, %d known failures now passing\n", known_failed, fixed; \
+	    printf "%d passed, %d failed\n", passed, failed; \
+	    exit (failed > 0) \
+	  }' $(sort $(RESULTS)) /dev/null
+
+# Elaboration check
+
+ELAB_DIR := $(BUILD)/elab
+
+elab:
+	@mkdir -p $(ELAB_DIR)
+	@if timeout $(RUN_LIMIT) $(call ELAB_CHECK,cpt_top,$(TOP_LIST)) >$(ELAB_DIR)/elab.log 2>&1; then \
+	  cat $(ELAB_DIR)/elab.log; echo "PASS elab cpt_top"; \
+	else \
+	  cat $(ELAB_DIR)/elab.log; echo "FAIL elab cpt_top"; exit 1; \
+	fi
+
+# Mutants
+
+mutants:
+	@SIM_GUARDED=$(CURDIR)/$(SIM_GUARDED) BUILD_DIR=$(BUILD)/mutants JOBS=$(NPROC) \
+	  dv/mutants/run.sh
+
+# Measured figures
+
+TARGETS_DIR := $(BUILD)/targets
+
+targets:
+	@mkdir -p $(TARGETS_DIR)
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "targets" { print $$2; exit }' $(TESTS_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/targets.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) \
+	  +test=targets +seed=$$seed $(call plusargs,targets,$$seed) >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || ! grep -q '^TARGET' $$log; then \
+	  echo "FAIL targets (exit $$rc, see $$log)"; exit 1; \
+	fi
+
+# Murphi models, outside CI
+
+model:
+	$(MAKE) -C model
+
+FORCE:

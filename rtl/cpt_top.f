@@ -1,0 +1,5 @@
+rtl/cpt_pkg.sv
+rtl/cpt_reset_sync.sv
+rtl/cpt_clock_gate.sv
+rtl/cpt_ram_1rw.sv
+rtl/cpt_top.sv

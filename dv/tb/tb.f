@@ -1,0 +1,6 @@
+-f rtl/cpt_top.f
+dv/tb/tb_pkg.sv
+dv/tb/tb_l1_port.sv
+dv/tb/tb_axi_slave.sv
+dv/tb/tb_top.sv
+dv/model/cpt_model.c

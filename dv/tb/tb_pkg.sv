@@ -1,0 +1,208 @@
+// Top-level testbench helpers: model imports, stimulus random numbers, checks
+
+package tb_pkg;
+
+  import cpt_pkg::*;
+
+  // Reference model
+  import "DPI-C" function void cpt_model_reset();
+  import "DPI-C" function void cpt_model_mem_write(input longint unsigned pa, input longint unsigned data);
+  import "DPI-C" function longint unsigned cpt_model_mem_read(input longint unsigned pa);
+  import "DPI-C" function void cpt_model_mem_set_error(input longint unsigned pa, input int resp);
+  import "DPI-C" function int cpt_model_mem_error(input longint unsigned pa);
+  import "DPI-C" function void cpt_model_alloc_init(input longint unsigned base, input longint unsigned limit);
+  import "DPI-C" function longint unsigned cpt_model_alloc_table(input int pages);
+  import "DPI-C" function int cpt_model_set_pte(
+      input longint unsigned root_ppn,
+      input int g_stage,
+      input longint unsigned va,
+      input int level,
+      input longint unsigned pte);
+  import "DPI-C" function void cpt_model_translate(
+      input longint unsigned satp,
+      input longint unsigned vsatp,
+      input longint unsigned hgatp,
+      input longint unsigned va_page,
+      input int access,
+      input int priv,
+      input int virt,
+      input int sum,
+      input int mxr,
+      input int vmxr,
+      output int result,
+      output longint unsigned ppn,
+      output int size,
+      output int perm_s1,
+      output int perm_g,
+      output longint unsigned gpa_page,
+      output int implicit_access,
+      output int reads);
+
+  // Labels group requests for latency and rate figures
+  localparam int NUM_LABELS = 16;
+  localparam int LABEL_NONE = 0;
+  localparam int LABEL_HIT_4K = 1;
+  localparam int LABEL_HIT_2M = 2;
+  localparam int LABEL_HIT_1G = 3;
+  localparam int LABEL_HIT_512G = 4;
+  localparam int LABEL_LOOKUP = 5;
+  localparam int LABEL_FIRST = 6;
+  localparam int LABEL_STREAM_4K = 8;
+  localparam int LABEL_STREAM_2M = 9;
+  localparam int LABEL_STREAM_1G = 10;
+  localparam int LABEL_STREAM_MIXED = 11;
+
+  // PTE bits
+  localparam longint unsigned PTE_VALID = 64'h001;
+  localparam longint unsigned PTE_READ = 64'h002;
+  localparam longint unsigned PTE_WRITE = 64'h004;
+  localparam longint unsigned PTE_EXEC = 64'h008;
+  localparam longint unsigned PTE_USER = 64'h010;
+  localparam longint unsigned PTE_GLOBAL = 64'h020;
+  localparam longint unsigned PTE_ACCESSED = 64'h040;
+  localparam longint unsigned PTE_DIRTY = 64'h080;
+
+  typedef struct {
+    l1_req_t req;
+    int      label;
+  } tb_item_t;
+
+  // Error log
+  int unsigned error_count = 0;
+  int unsigned error_limit = 20;
+
+  function automatic void fail(string message);
+    error_count++;
+    $display("ERROR [%0t] %s", $time, message);
+    if (error_count >= error_limit) begin
+      $fatal(1, "TEST FAILED: %0d errors", error_count);
+    end
+  endfunction
+
+  // xorshift64* so that a seed gives the same stimulus in every simulator
+  longint unsigned rng_state;
+
+  function automatic void rng_seed(int unsigned seed);
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed} ^ ({32'h0, seed} << 29);
+    if (rng_state == 0) rng_state = 64'h1;
+  endfunction
+
+  function automatic longint unsigned rng_next();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return rng_state * 64'h2545_F491_4F6C_DD1D;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    longint unsigned span;
+    span = longint'(high) - longint'(low) + 1;
+    return low + int'((rng_next() >> 11) % span);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  // Expected response from the reference model
+  function automatic l1_resp_t model_expect(input context_t context_value, input l1_req_t req,
+                                            output int reads);
+    int result;
+    longint unsigned ppn;
+    int size;
+    int perm_s1;
+    int perm_g;
+    longint unsigned gpa_page;
+    int implicit_access;
+    l1_resp_t expected;
+
+    cpt_model_translate(longint'(context_value.satp), longint'(context_value.vsatp),
+                        longint'(context_value.hgatp), longint'(req.va_page),
+                        int'(req.access), int'(req.priv), int'(req.virt), int'(req.sum),
+                        int'(req.mxr), int'(req.vmxr), result, ppn, size, perm_s1, perm_g,
+                        gpa_page, implicit_access, reads);
+
+    // A value out of range means the model and the testbench disagree on the API
+    if (result < 0 || result > 3 || size < 0 || size > 2 || (ppn >> PPN_W) != 0 ||
+        (gpa_page >> PN_W) != 0 || perm_s1 < 0 || perm_s1 > 127 || perm_g < 0 ||
+        perm_g > 127 || implicit_access < 0 || implicit_access > 1) begin
+      fail($sformatf("model returned out-of-range fields for va_page %h: result %0d size %0d",
+                     req.va_page, result, size));
+    end
+
+    expected.tag = req.tag;
+    expected.result = result_e'(result[1:0]);
+    expected.ppn = ppn[PPN_W-1:0];
+    expected.size = page_size_e'(size[1:0]);
+    expected.perm_s1 = pte_perm_t'(perm_s1[6:0]);
+    expected.perm_g = pte_perm_t'(perm_g[6:0]);
+    expected.gpa_page = gpa_page[PN_W-1:0];
+    expected.implicit_access = implicit_access[0];
+    return expected;
+  endfunction
+
+  function automatic string resp_text(input l1_resp_t resp);
+    return $sformatf("tag %0d result %0d ppn %h size %0d perm_s1 %b perm_g %b gpa_page %h implicit %b",
+                     resp.tag, resp.result, resp.ppn, resp.size, resp.perm_s1, resp.perm_g,
+                     resp.gpa_page, resp.implicit_access);
+  endfunction
+
+  function automatic string req_text(input l1_req_t req);
+    return $sformatf("tag %0d va_page %h access %0d priv %0d virt %b sum %b mxr %b vmxr %b",
+                     req.tag, req.va_page, req.access, req.priv, req.virt, req.sum, req.mxr,
+                     req.vmxr);
+  endfunction
+
+  function automatic l1_req_t make_req(longint unsigned va_page, access_e access, priv_e priv,
+                                       bit virt = 0, bit sum = 0, bit mxr = 0, bit vmxr = 0);
+    l1_req_t req;
+    req.tag = '0;
+    req.va_page = va_page[VA_PAGE_W-1:0];
+    req.access = access;
+    req.priv = priv;
+    req.virt = virt;
+    req.sum = sum;
+    req.mxr = mxr;
+    req.vmxr = vmxr;
+    return req;
+  endfunction
+
+  function automatic satp_t make_satp(logic [3:0] mode, int unsigned asid, longint unsigned ppn);
+    satp_t satp;
+    satp.mode = mode;
+    satp.asid = asid[ASID_W-1:0];
+    satp.ppn = ppn[PPN_W-1:0];
+    return satp;
+  endfunction
+
+  // Page tables
+  function automatic longint unsigned leaf_pte(longint unsigned ppn, longint unsigned flags);
+    return (ppn << 10) | flags | PTE_VALID;
+  endfunction
+
+  function automatic void write_pte(longint unsigned root_ppn, longint unsigned va_page,
+                                    int level, longint unsigned pte);
+    if (cpt_model_set_pte(root_ppn, 0, va_page << 12, level, pte) != 0) begin
+      fail($sformatf("table builder refused pte %h at level %0d for va_page %h", pte, level,
+                     va_page));
+    end
+  endfunction
+
+  // Address of the PTE at a level on the path of va_page, following the table as written.
+  // Every level above must hold a valid non-leaf PTE.
+  function automatic longint unsigned pte_address(longint unsigned root_ppn,
+                                                  longint unsigned va_page, int level);
+    longint unsigned table_ppn;
+    longint unsigned pte;
+    longint unsigned address;
+    table_ppn = root_ppn;
+    for (int current = 3; current >= level; current--) begin
+      address = (table_ppn << 12) | (((va_page >> (9 * current)) & 64'h1ff) << 3);
+      if (current == level) break;
+      pte = cpt_model_mem_read(address);
+      table_ppn = (pte >> 10) & ((64'h1 << PPN_W) - 1);
+    end
+    return address;
+  endfunction
+
+endpackage

@@ -1,1 +1,55 @@
 `verilator_config
+
+// Top-level inputs of units not yet built
+// The shootdown engine, the ring node and the registers will read these. Until
+// then the top ties their outputs off and leaves the inputs open.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'node_id'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'fence_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'fence_req'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'itlb_inv_ack'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'dtlb_inv_ack'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwrite'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'paddr'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwdata'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pstrb'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pprot'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_flit'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_start'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_out_ready'"
+
+// Unit outputs for the shootdown engine, not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'lookup_sd_idle'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'lookup_sd_resp_pending'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ctx_sd_match'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ctx_sd_vm_match'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_epoch'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_inv_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_inv_done'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_split_possible'"
+
+// Unit outputs for the range walker, not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_req_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_valid'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_data'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_last'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_err'"
+
+// Package parameters
+// The package holds the widths and codes of every unit, built or not, and
+// some codes (MODE_BARE, AXI_RESP_OKAY) are named for the reader only.
+lint_off -rule UNUSEDPARAM -file "*rtl/cpt_pkg.sv"
+
+// Permission checks
+// The check functions take the whole permission field and the whole request.
+// The global bit and the request's address and tag have no part in a
+// permission check.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_pkg.sv" -match "*function variable are not used: 'perm'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_pkg.sv" -match "*function variable are not used: 'req'*"
+
+// Reset synchronizer
+// Its shift register feeds its own next stage and, from the last stage, the
+// asynchronous resets of the design. Verilator takes the vector as one net.
+lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"

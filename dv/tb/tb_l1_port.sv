@@ -47,6 +47,7 @@ module tb_l1_port
   int unsigned     accepted;
   int unsigned     checked;
   int unsigned     dropped;
+  longint unsigned model_reads;
   int unsigned     label_count[NUM_LABELS];
   int              label_latency_min[NUM_LABELS];
   int              label_latency_max[NUM_LABELS];
@@ -71,6 +72,7 @@ module tb_l1_port
     accepted = 0;
     checked = 0;
     dropped = 0;
+    model_reads = 0;
     last_accept_cycle = 0;
     last_latency = -1;
     last_resp = '0;
@@ -169,6 +171,7 @@ module tb_l1_port
         overdue[tag] = 0;
         sent[tag] = req;
         expected[tag] = model_expect(context_prev, req, walk_reads[tag]);
+        model_reads += walk_reads[tag];
         label[tag] = presenting_label;
         accept_cycle[tag] = cycle;
         seen_valid[tag] = 0;

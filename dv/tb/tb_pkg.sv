@@ -176,6 +176,13 @@ package tb_pkg;
   endfunction
 
   // Page tables
+  function automatic longint unsigned new_table();
+    longint unsigned ppn;
+    ppn = cpt_model_alloc_table(1);
+    if (ppn == '1) fail("table region exhausted");
+    return ppn;
+  endfunction
+
   function automatic longint unsigned leaf_pte(longint unsigned ppn, longint unsigned flags);
     return (ppn << 10) | flags | PTE_VALID;
   endfunction

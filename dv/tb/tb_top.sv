@@ -303,14 +303,22 @@ module tb_top;
                           int label = LABEL_NONE);
     l1_resp_t expected;
     int reads;
+    int unsigned reads_before;
     expected = model_expect(ctx, request, reads);
     if (expected.result != intended) begin
       fail($sformatf("case %s: model gives result %0d, the case means %0d", name,
                      expected.result, intended));
     end
+    reads_before = u_axi.reads;
     push(port, request, label);
     wait_idle();
     repeat (24) @(posedge clk);
+
+    // Walk caches may only shorten a walk
+    if (u_axi.reads - reads_before > reads) begin
+      fail($sformatf("case %s: %0d AXI reads, a walk without caches needs %0d", name,
+                     u_axi.reads - reads_before, reads));
+    end
   endtask
 
   // Latency of a label over both ports
@@ -398,12 +406,15 @@ module tb_top;
     end
   endfunction
 
-  // Map the planned space under a root, with some leaves that fault whatever the access
-  function automatic void map_space(longint unsigned root, int faulty_percent);
+  // Map the planned space under a root, with some leaves that fault whatever the access.
+  // Two spaces that map the same pages differently must not use global leaves.
+  function automatic void map_space(longint unsigned root, int faulty_percent,
+                                    bit allow_global = 1);
     for (int i = 0; i < space_vpn.size(); i++) begin
       longint unsigned pte;
       int level = space_level[i];
       pte = leaf_pte(random_ppn(level), random_flags());
+      if (!allow_global) pte = pte & ~PTE_GLOBAL;
       if (chance(faulty_percent)) begin
         case (rand_range(0, 5))
           0: pte = pte & ~PTE_VALID;
@@ -496,7 +507,7 @@ module tb_top;
     int reads;
     int reserved_bits[4] = '{54, 58, 61, 63};
 
-    root_a = cpt_model_alloc_table(1);
+    root_a = new_table();
     s_ctx = s_context(16'h11, root_a);
     set_context(s_ctx);
     set_traffic_knobs(100, 100, 100, 100, 2, 10);
@@ -714,7 +725,7 @@ module tb_top;
   endtask
 
   task automatic test_random(int unsigned count);
-    root_a = cpt_model_alloc_table(1);
+    root_a = new_table();
     plan_space(6, 24, 6);
     map_space(root_a, 12);
     set_context(s_context(16'h2a, root_a));
@@ -724,11 +735,11 @@ module tb_top;
 
   task automatic test_context_switch(int unsigned count);
     context_t context_b;
-    root_a = cpt_model_alloc_table(1);
-    root_b = cpt_model_alloc_table(1);
+    root_a = new_table();
+    root_b = new_table();
     plan_space(6, 24, 6);
-    map_space(root_a, 10);
-    map_space(root_b, 10);
+    map_space(root_a, 10, 0);
+    map_space(root_b, 10, 0);
     context_b = s_context(16'h0b, root_b);
     set_context(s_context(16'h0a, root_a));
     set_traffic_knobs(80, 70, 70, 70, 1, 20);
@@ -742,11 +753,11 @@ module tb_top;
     context_t context_a;
     context_t context_b;
     int unsigned resets_done = 0;
-    root_a = cpt_model_alloc_table(1);
-    root_b = cpt_model_alloc_table(1);
+    root_a = new_table();
+    root_b = new_table();
     plan_space(6, 24, 6);
-    map_space(root_a, 10);
-    map_space(root_b, 10);
+    map_space(root_a, 10, 0);
+    map_space(root_b, 10, 0);
     context_a = s_context(16'h3, root_a);
     context_b = s_context(16'h4, root_b);
     set_context(context_a);
@@ -827,7 +838,7 @@ module tb_top;
 
   task automatic test_first_cycle_after_reset();
     longint unsigned vpn;
-    root_a = cpt_model_alloc_table(1);
+    root_a = new_table();
     vpn = vpn_of(5, 6, 7, 8);
     write_pte(root_a, vpn, 0, leaf_pte(64'h4242, PTE_READ | PTE_EXEC | PTE_ACCESSED));
     set_context(s_context(16'h5, root_a));
@@ -889,7 +900,7 @@ module tb_top;
     int latency_2m;
     int latency_1g;
 
-    root_a = cpt_model_alloc_table(1);
+    root_a = new_table();
     set_context(s_context(16'h77, root_a));
     set_traffic_knobs(100, 100, 100, 100, 2, 8);
 
@@ -1002,6 +1013,10 @@ module tb_top;
              u_itlb.checked + u_dtlb.checked, u_itlb.checked, u_dtlb.checked,
              u_itlb.dropped + u_dtlb.dropped, u_axi.reads, u_axi.error_beats);
     if (u_itlb.checked + u_dtlb.checked == 0) fail("no response was checked");
+    if (u_axi.reads > u_itlb.model_reads + u_dtlb.model_reads) begin
+      fail($sformatf("%0d AXI reads, more than the %0d that one uncached walk per request needs",
+                     u_axi.reads, u_itlb.model_reads + u_dtlb.model_reads));
+    end
     if (error_count != 0) $fatal(1, "TEST FAILED: %0d errors", error_count);
     $display("TEST PASSED");
     $finish;

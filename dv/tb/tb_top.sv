@@ -856,7 +856,13 @@ module tb_top;
     fork
       run_traffic(200);
     join_none
-    while (u_axi.owed_count() == 0) @(negedge clk);
+    for (int waited = 0; u_axi.owed_count() == 0; waited++) begin
+      @(negedge clk);
+      if (waited > 20000) begin
+        fail("no AXI read owed during traffic");
+        break;
+      end
+    end
     first_request_after_reset(0, vpn);
     wait fork;
     run_traffic(100);
@@ -970,6 +976,10 @@ module tb_top;
   int unsigned seed;
 
   initial begin
+    // Resets fall after time 0, so that every flop sees the edge whatever the start order
+    rst_n = 1;
+    axi_rst_n = 1;
+    #1;
     rst_n = 0;
     axi_rst_n = 0;
     cycle = 0;

@@ -1,0 +1,84 @@
+// Range TLB assertions
+
+// The lint tool counts rst_n in disable iff as a synchronous use of an
+// asynchronous reset, which is intended here.
+/* verilator lint_off SYNCASYNCNET */
+
+module cpt_range_tlb_checker
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic lookup_tlb_valid_s1,
+    input logic rtlb_lookup_hit_s2,
+
+    input logic rwalk_rtlb_fill_valid,
+    input logic rtlb_rwalk_fill_ready,
+
+    input logic             ctx_evict_valid,
+    input logic [CTX_W-1:0] ctx_evict_idx,
+
+    input logic sd_rtlb_inv_valid,
+    input logic rtlb_sd_inv_done,
+
+    input logic         [RANGE_ENTRIES-1:0] valid_q,
+    input range_entry_t [RANGE_ENTRIES-1:0] entry,
+    input logic         [RANGE_ENTRIES-1:0] fill_set,
+    input logic         [  RANGE_IDX_W-1:0] fill_victim,
+    input logic         [RANGE_ENTRIES-1:0] sd_hit
+);
+
+  // Fill handshake
+  a_fill_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rtlb_rwalk_fill_ready == !sd_rtlb_inv_valid);
+
+  a_fill_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set));
+
+  a_fill_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_set != '0) == (rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready));
+
+  // An invalid entry is taken before any valid one
+  a_victim_free_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !(&valid_q) |-> !valid_q[fill_victim]);
+
+  // Shootdown timing and effect
+  a_done_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_rtlb_inv_valid |=> rtlb_sd_inv_done);
+
+  a_done_only_after :
+  assert property (@(posedge clk) disable iff (!rst_n) rtlb_sd_inv_done |-> $past(
+      sd_rtlb_inv_valid
+  ));
+
+  // The comparators serve one user per cycle, so the front end holds lookups
+  a_no_lookup_in_match :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_tlb_valid_s1 && sd_rtlb_inv_valid));
+
+  a_hit_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) rtlb_lookup_hit_s2 |-> $past(
+      lookup_tlb_valid_s1
+  ));
+
+  for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
+    a_base_not_above_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[i] |-> entry[i].base <= entry[i].limit);
+
+    a_sd_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) sd_hit[i] |=> !valid_q[i]);
+
+    a_evict_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_evict_valid && valid_q[i] && (entry[i].ctx == ctx_evict_idx) && !fill_set[i]
+        |=> !valid_q[i]);
+
+    a_fill_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_set[i] |=> valid_q[i]);
+  end
+
+endmodule
+
+bind cpt_range_tlb cpt_range_tlb_checker u_range_tlb_checker (.*);

@@ -1,0 +1,291 @@
+// Range TLB
+//
+// Thirty-two fully associative range entries in flops, each with a pair of
+// comparators (base <= X and Y <= limit). A lookup drives X = Y = page and
+// compares, picks the lowest matching entry and registers it in stage 1, so a
+// fill at the end of stage 1 cannot change a hit already taken. Stage 2 only
+// adds the offset. A shootdown drives X = last page and Y = first page through
+// the same comparators while the front end is held.
+
+module cpt_range_tlb
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The key ASID and VMID are resolved to context indices upstream
+    input  lookup_key_t                    lookup_tlb_key_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           lookup_tlb_valid_s1,
+    input  logic        [1:0]              ctx_cur_valid,
+    input  logic        [1:0][  CTX_W-1:0] ctx_cur_idx,
+    input  logic        [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+    output logic                           rtlb_lookup_hit_s2,
+    output hit_t                           rtlb_lookup_hit_data_s2,
+
+    // Fill
+    input  logic         rwalk_rtlb_fill_valid,
+    output logic         rtlb_rwalk_fill_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The valid field of a fill is ignored
+    input  range_entry_t rwalk_rtlb_fill,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Context eviction
+    input logic             ctx_evict_valid,
+    input logic [CTX_W-1:0] ctx_evict_idx,
+
+    // Shootdown match
+    input  logic               sd_rtlb_inv_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // ASID, VMID and their all flags arrive already decoded in the two masks
+    input  cmd_t               sd_rtlb_inv_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [NUM_CTX-1:0] sd_rtlb_ctx_match,
+    input  logic [NUM_CTX-1:0] sd_rtlb_ctx_vm_match,
+    output logic               rtlb_sd_inv_done
+);
+
+  localparam int unsigned PAYLOAD_W = $bits(range_entry_t) - 1;
+
+  typedef struct packed {
+    logic [RANGE_IDX_W-1:0] index;
+    logic [VPN_W-1:0]       page;
+    logic [PPN_W-1:0]       offset;
+    pte_perm_t              perm_s1;
+    pte_perm_t              perm_g;
+  } lookup_pick_t;
+
+  // Lowest set bit as a one-hot vector, by a prefix OR of log depth
+  function automatic logic [RANGE_ENTRIES-1:0] lowest_one(input logic [RANGE_ENTRIES-1:0] bits);
+    logic [RANGE_ENTRIES-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < RANGE_ENTRIES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [RANGE_IDX_W-1:0] encode(input logic [RANGE_ENTRIES-1:0] one_hot);
+    logic [RANGE_IDX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      index = index | (RANGE_IDX_W'(i) & {RANGE_IDX_W{one_hot[i]}});
+    end
+    return index;
+  endfunction
+
+  // Entries
+  logic         [RANGE_ENTRIES-1:0] valid_q;
+  range_entry_t [RANGE_ENTRIES-1:0] entry;
+  logic         [RANGE_ENTRIES-1:0] fill_set;
+
+  for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
+    logic                 payload_clk;
+    logic [PAYLOAD_W-1:0] payload_q;
+
+    cpt_clock_gate u_payload_gate (
+        .clk      (clk),
+        .enable   (fill_set[i]),
+        .gated_clk(payload_clk)
+    );
+
+    always_ff @(posedge payload_clk) begin
+      payload_q <= rwalk_rtlb_fill[PAYLOAD_W-1:0];
+    end
+
+    assign entry[i] = range_entry_t'({valid_q[i], payload_q});
+  end
+
+  // Shared comparators
+  logic [         PN_W-1:0] compare_upper;
+  logic [         PN_W-1:0] compare_lower;
+  logic                     upper_above_space;
+  logic                     lower_above_space;
+  logic [RANGE_ENTRIES-1:0] span_hit;
+
+  assign compare_upper = sd_rtlb_inv_valid ? sd_rtlb_inv_cmd.last_page : lookup_tlb_key_s1.page;
+  assign compare_lower = sd_rtlb_inv_valid ? sd_rtlb_inv_cmd.first_page : lookup_tlb_key_s1.page;
+
+  // Entries end below 2^36 pages, so a page with bit 36 or 37 set is above
+  // every limit and at or above every base. A lookup of such a page misses.
+  assign upper_above_space = |compare_upper[PN_W-1:VPN_W];
+  assign lower_above_space = |compare_lower[PN_W-1:VPN_W];
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      span_hit[i] = (upper_above_space || (entry[i].base <= compare_upper[VPN_W-1:0])) &&
+          !lower_above_space && (compare_lower[VPN_W-1:0] <= entry[i].limit);
+    end
+  end
+
+  // Lookup context
+  logic               key_virt;
+  logic [NUM_CTX-1:0] key_ctx_own;
+  logic [NUM_CTX-1:0] key_ctx_global;
+
+  assign key_virt = lookup_tlb_key_s1.stage != STAGE_S;
+  assign key_ctx_global = ctx_cur_vm_mask[key_virt];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      key_ctx_own[c] = ctx_cur_valid[key_virt] && (ctx_cur_idx[key_virt] == CTX_W'(c));
+    end
+  end
+
+  // Stage 1 match and select
+  logic         [RANGE_ENTRIES-1:0] lookup_match_s1;
+  logic         [RANGE_ENTRIES-1:0] lookup_select_s1;
+  lookup_pick_t                     lookup_pick_s1;
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      lookup_match_s1[i] = lookup_tlb_valid_s1 && !sd_rtlb_inv_valid && valid_q[i] &&
+          span_hit[i] && (entry[i].stage == lookup_tlb_key_s1.stage) &&
+          (entry[i].perm_s1.g ? key_ctx_global[entry[i].ctx] : key_ctx_own[entry[i].ctx]);
+    end
+  end
+
+  assign lookup_select_s1 = lowest_one(lookup_match_s1);
+
+  always_comb begin
+    lookup_pick_s1 = '0;
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      lookup_pick_s1.offset  = lookup_pick_s1.offset | (entry[i].offset & {PPN_W{lookup_select_s1[i]}});
+      lookup_pick_s1.perm_s1 = lookup_pick_s1.perm_s1 | (entry[i].perm_s1 & {7{lookup_select_s1[i]}});
+      lookup_pick_s1.perm_g = lookup_pick_s1.perm_g | (entry[i].perm_g & {7{lookup_select_s1[i]}});
+    end
+    lookup_pick_s1.index = encode(lookup_select_s1);
+    lookup_pick_s1.page  = lookup_tlb_key_s1.page[VPN_W-1:0];
+  end
+
+  // Stage 2 offset add
+  logic         lookup_hit_s2_q;
+  logic         lookup_pick_clk;
+  lookup_pick_t lookup_pick_s2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_hit_s2_q <= 1'b0;
+    end else begin
+      lookup_hit_s2_q <= |lookup_match_s1;
+    end
+  end
+
+  cpt_clock_gate u_pick_gate (
+      .clk      (clk),
+      .enable   (lookup_tlb_valid_s1),
+      .gated_clk(lookup_pick_clk)
+  );
+
+  always_ff @(posedge lookup_pick_clk) begin
+    lookup_pick_s2_q <= lookup_pick_s1;
+  end
+
+  assign rtlb_lookup_hit_s2 = lookup_hit_s2_q;
+
+  always_comb begin
+    rtlb_lookup_hit_data_s2.ppn = PPN_W'(lookup_pick_s2_q.page) + lookup_pick_s2_q.offset;
+    rtlb_lookup_hit_data_s2.size = SIZE_4K;
+    rtlb_lookup_hit_data_s2.perm_s1 = lookup_pick_s2_q.perm_s1;
+    rtlb_lookup_hit_data_s2.perm_g = lookup_pick_s2_q.perm_g;
+  end
+
+  // Fill placement, an invalid entry first
+  logic                     fill_accept;
+  logic                     fill_any_free;
+  logic [RANGE_ENTRIES-1:0] fill_free_first;
+  logic [  RANGE_IDX_W-1:0] plru_victim;
+  logic [  RANGE_IDX_W-1:0] fill_victim;
+
+  assign rtlb_rwalk_fill_ready = !sd_rtlb_inv_valid;
+  assign fill_accept = rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready;
+  assign fill_any_free = !(&valid_q);
+  assign fill_free_first = lowest_one(~valid_q);
+  assign fill_victim = fill_any_free ? encode(fill_free_first) : plru_victim;
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      fill_set[i] = fill_accept && (fill_victim == RANGE_IDX_W'(i));
+    end
+  end
+
+  // Replacement. A hit touches the tree in stage 2, from registered state, to keep
+  // the tree off the stage-1 path. A fill in that same cycle picks its victim
+  // before the touch.
+  cpt_plru_tree #(
+      .ENTRIES(RANGE_ENTRIES),
+      .INDEX_W(RANGE_IDX_W)
+  ) u_plru (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hit_valid   (lookup_hit_s2_q),
+      .hit_index   (lookup_pick_s2_q.index),
+      .fill_valid  (fill_accept),
+      .fill_index  (fill_victim),
+      .victim_index(plru_victim)
+  );
+
+  // Shootdown match
+  logic [RANGE_ENTRIES-1:0] sd_hit;
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      logic own_ctx;
+      logic vm_ctx;
+      logic stage_named;
+      own_ctx = sd_rtlb_ctx_match[entry[i].ctx];
+      vm_ctx = sd_rtlb_ctx_vm_match[entry[i].ctx];
+      stage_named = sd_rtlb_inv_cmd.stage_vs ?
+          (entry[i].stage == STAGE_VS) || (entry[i].stage == STAGE_VSG) :
+          (entry[i].stage == STAGE_S);
+      case (sd_rtlb_inv_cmd.op)
+        OP_NONE: sd_hit[i] = 1'b0;
+        OP_INV_RANGE, OP_INV_ASID: begin
+          sd_hit[i] = stage_named &&
+              (sd_rtlb_inv_cmd.asid_all ? vm_ctx : own_ctx && !entry[i].perm_s1.g) &&
+              ((sd_rtlb_inv_cmd.op == OP_INV_ASID) || span_hit[i]);
+        end
+        OP_INV_GPA: begin
+          sd_hit[i] = vm_ctx && ((entry[i].stage == STAGE_VSG) ||
+                                 ((entry[i].stage == STAGE_G) && span_hit[i]));
+        end
+        OP_INV_VMID: sd_hit[i] = vm_ctx && (entry[i].stage != STAGE_S);
+        // INV_ALL, and the two undefined opcodes, which flush everything to stay safe
+        default: sd_hit[i] = 1'b1;
+      endcase
+      sd_hit[i] = sd_hit[i] && sd_rtlb_inv_valid && valid_q[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtlb_sd_inv_done <= 1'b0;
+    end else begin
+      rtlb_sd_inv_done <= sd_rtlb_inv_valid;
+    end
+  end
+
+  // Valid bits. A fill wins over an eviction of its own context index.
+  logic [RANGE_ENTRIES-1:0] evict_hit;
+  logic [RANGE_ENTRIES-1:0] valid_d;
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      evict_hit[i] = ctx_evict_valid && (entry[i].ctx == ctx_evict_idx);
+    end
+  end
+
+  assign valid_d = fill_set | (valid_q & ~evict_hit & ~sd_hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+endmodule

@@ -332,7 +332,7 @@ package cpt_pkg;
     logic readable;
     readable = perm.r | (perm.x & mxr_any);
     stage1_denied = 1'b0;
-    unique case (access)
+    case (access)
       ACCESS_LOAD:  if (!readable) stage1_denied = 1'b1;
       ACCESS_STORE: if (!perm.w || !perm.d) stage1_denied = 1'b1;
       default:      if (!perm.x) stage1_denied = 1'b1;
@@ -350,7 +350,7 @@ package cpt_pkg;
     logic readable;
     readable = perm.r | (perm.x & mxr);
     gstage_denied = 1'b0;
-    unique case (access)
+    case (access)
       ACCESS_LOAD:  if (!readable) gstage_denied = 1'b1;
       ACCESS_STORE: if (!perm.w || !perm.d) gstage_denied = 1'b1;
       default:      if (!perm.x) gstage_denied = 1'b1;

@@ -1,0 +1,1 @@
+rtl/checkers/cpt_range_tlb_checker.sv

@@ -81,7 +81,21 @@ my @operators = (
 
 my $control_names = qr/valid|ready|state|busy|hold|idle|enable|_en\b|grant|pend|done|full|empty
   |count|ptr|fire|load|block|mark|free|active|owe|start|stall|restart|flush|clear|_we\b|_ce\b
-  |sel|hit|match|stale|epoch|attempt|level/xi;
+  |select|sel\b|hit|match|stale|epoch|attempt|level|tree|lru|victim|priority|one_?hot|mask/xi;
+
+my $data_names = qr/data|payload|ppn|offset|perm|addr|tag|page|size|pick|entry|result|resp|req/i;
+
+# Control logic decides: a condition, a case label, or an assignment to a
+# control signal or of a comparison. Data logic carries values.
+sub kind_of {
+  my $code = shift;
+  return 'control' if $code =~ /^(?:end\s+)?(?:else\s+)?(?:if|case|unique|priority)\b/;
+  return 'control' if $code =~ /^[\w:, ]+:(?:\s*begin)?$/;
+  if ($code =~ /^(?:assign\s+)?(?:[\w:, ]+:\s*)?([\w.\[\]+ -]+?)\s*<?=(?!=)/) {
+    return 'data' if $1 =~ $data_names;
+  }
+  return ($code =~ /\?|&&|\|\||==|!=| [<>]=? / || $code =~ $control_names) ? 'control' : 'data';
+}
 
 my $skip_words = qr/^(?:logic|wire|reg|bit|int|integer|byte|shortint|longint|genvar|localparam
   |parameter|typedef|import|export|input|output|inout|module|endmodule|function|endfunction|task
@@ -133,7 +147,7 @@ for my $file (@files) {
     next unless @applicable;
 
     my $pick = $applicable[unpack('%32C*', "$file:$number") % @applicable];
-    my $kind = ($code =~ /\b(?:if|case)\b|\?/ || $code =~ $control_names) ? 'control' : 'data';
+    my $kind = kind_of($code);
     print join("\t", $file, $number, $kind, $pick->[0], $text, $pick->[1] . $comment), "\n";
   }
   close $fh;

@@ -1,0 +1,305 @@
+// Assertions for cpt_page_walker
+
+module cpt_page_walker_checker
+  import cpt_pkg::*;
+#(
+    // Packed widths of the walker's slot key {xlate, page} and position
+    // {epoch, ...}
+    parameter int unsigned KEY_W = 3 + PN_W,
+    parameter int unsigned POS_W = EPOCH_W + PA_W + 2 * LEVEL_W + PN_W + 1
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic      [   ASID_W-1:0]            snapshot_s_asid,
+    input logic      [   ASID_W-1:0]            snapshot_vs_asid,
+    input logic      [   VMID_W-1:0]            snapshot_vmid,
+    input logic                                 lookup_walker_req_valid,
+    input logic                                 walker_lookup_req_ready,
+    input walk_req_t                            lookup_walker_req,
+    input logic                                 walker_lookup_ans_valid,
+    input logic      [NUM_SLOTS-1:0]            walker_lookup_ans_slots,
+    input logic                                 walker_lookup_idle,
+    input logic                                 walker_ptlb_fill_valid,
+    input logic                                 ptlb_walker_fill_ready,
+    input fill_t                                walker_ptlb_fill,
+    input logic                                 walker_axi_req_valid,
+    input logic                                 axi_walker_req_ready,
+    input logic      [   WALK_W-1:0]            walker_axi_req_walk,
+    input logic      [     PA_W-1:0]            walker_axi_req_addr,
+    input logic                                 axi_walker_resp_valid,
+    input logic      [   WALK_W-1:0]            axi_walker_resp_walk,
+    input logic      [NUM_WALKS-1:0]            walker_axi_active,
+    input logic                                 sd_walker_bump,
+    input cmd_t                                 sd_walker_cmd,
+    input logic      [  EPOCH_W-1:0]            walker_epoch,
+    input logic                                 walker_rwalk_trigger_valid,
+    // Internal
+    input logic      [NUM_WALKS-1:0][      1:0] walk_state,
+    input logic      [NUM_WALKS-1:0][KEY_W-1:0] walk_key,
+    input logic      [NUM_WALKS-1:0][POS_W-1:0] walk_pos,
+    input logic                                 event_valid,
+    input logic                                 event_start,
+    input logic      [   WALK_W-1:0]            event_walk,
+    input logic                                 step_issue
+);
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_ISSUE = 2'd2;
+  localparam logic [1:0] STATE_WAIT = 2'd3;
+  localparam int unsigned READS_SINGLE = 4;
+  localparam int unsigned READS_NESTED = 24;
+  localparam int unsigned READ_COUNT_W = 5;
+  localparam int unsigned SPAN_SHIFT = 27;
+
+  logic [NUM_WALKS-1:0][2:0] walk_xlate;
+  logic [NUM_WALKS-1:0][PN_W-1:0] walk_page;
+  logic [NUM_WALKS-1:0][EPOCH_W-1:0] walk_epoch;
+  logic up_q;
+  logic [NUM_WALKS-1:0] outstanding_q;
+  logic [NUM_WALKS-1:0] marked_q;
+  logic [NUM_WALKS-1:0] covered_now;
+  logic [NUM_WALKS-1:0][READ_COUNT_W-1:0] reads_q;
+  logic [NUM_SLOTS-1:0] attached_q;
+  logic req_fire;
+  logic axi_fire;
+  logic fill_fire;
+  logic [NUM_SLOTS-1:0] req_bit;
+
+  // Coverage rule of a bump, written from the command definitions: the span
+  // compare is on 512 GiB regions
+  function automatic logic walk_is_covered(
+      input cmd_t cmd, input xlate_e xlate, input logic [PN_W-1:SPAN_SHIFT] region,
+      input logic [ASID_W-1:0] s_asid, input logic [ASID_W-1:0] vs_asid,
+      input logic [VMID_W-1:0] vmid);
+    logic vmid_ok;
+    logic in_span;
+    logic [ASID_W-1:0] asid;
+    vmid_ok = cmd.vmid_all || cmd.vmid == vmid;
+    in_span = region >= cmd.first_page[PN_W-1:SPAN_SHIFT] &&
+        region <= cmd.last_page[PN_W-1:SPAN_SHIFT];
+    asid = cmd.stage_vs ? vs_asid : s_asid;
+    walk_is_covered = 1'b0;
+    if (cmd.op == OP_INV_ALL) begin
+      walk_is_covered = 1'b1;
+    end else if (cmd.op == OP_INV_GPA || cmd.op == OP_INV_VMID) begin
+      walk_is_covered = xlate != XLATE_S && vmid_ok;
+    end else if (cmd.op == OP_INV_RANGE || cmd.op == OP_INV_ASID) begin
+      if ((cmd.stage_vs && (xlate == XLATE_VS || xlate == XLATE_VSG) && vmid_ok) ||
+          (!cmd.stage_vs && xlate == XLATE_S)) begin
+        walk_is_covered = (cmd.asid_all || cmd.asid == asid) && (cmd.op == OP_INV_ASID || in_span);
+      end
+    end
+  endfunction
+
+  assign req_fire  = lookup_walker_req_valid && walker_lookup_req_ready;
+  assign axi_fire  = walker_axi_req_valid && axi_walker_req_ready;
+  assign fill_fire = walker_ptlb_fill_valid && ptlb_walker_fill_ready;
+  assign req_bit   = NUM_SLOTS'(1) << lookup_walker_req.slot;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      walk_xlate[w] = walk_key[w][KEY_W-1-:3];
+      walk_page[w]  = walk_key[w][PN_W-1:0];
+      walk_epoch[w] = walk_pos[w][POS_W-1-:EPOCH_W];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      covered_now[w] = sd_walker_bump && walk_state[w] != STATE_IDLE && walk_is_covered(
+        sd_walker_cmd,
+        xlate_e'(walk_xlate[w]),
+        walk_page[w][PN_W-1:SPAN_SHIFT],
+        snapshot_s_asid,
+        snapshot_vs_asid,
+        snapshot_vmid
+      );
+    end
+  end
+
+  // Out of reset from the first clock edge after release. Assertions are
+  // disabled through this flop, so that the reset stays an asynchronous net.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  // Model state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      marked_q <= '0;
+      reads_q <= '0;
+      attached_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WALKS; w++) begin
+        if (event_valid && event_start && event_walk == WALK_W'(w)) begin
+          marked_q[w] <= 1'b0;
+          reads_q[w]  <= '0;
+        end else begin
+          marked_q[w] <= marked_q[w] || covered_now[w];
+          if (axi_fire && walker_axi_req_walk == WALK_W'(w)) begin
+            reads_q[w] <= reads_q[w] + 1'b1;
+          end
+        end
+        if (axi_fire && walker_axi_req_walk == WALK_W'(w)) begin
+          outstanding_q[w] <= 1'b1;
+        end else if (axi_walker_resp_valid && axi_walker_resp_walk == WALK_W'(w)) begin
+          outstanding_q[w] <= 1'b0;
+        end
+      end
+      attached_q <= (attached_q | (req_fire ? req_bit : '0)) &
+          ~(walker_lookup_ans_valid ? walker_lookup_ans_slots : '0);
+    end
+  end
+
+  // Handshakes
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!up_q)
+    lookup_walker_req_valid && !walker_lookup_req_ready |=>
+      lookup_walker_req_valid && $stable(
+      lookup_walker_req
+  ));
+
+  a_axi_req_stable :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_axi_req_valid && !axi_walker_req_ready |=>
+      walker_axi_req_valid && $stable(
+      walker_axi_req_walk
+  ) && $stable(
+      walker_axi_req_addr
+  ));
+
+  a_axi_req_aligned :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_axi_req_valid |-> walker_axi_req_addr[2:0] == 3'b000);
+
+  // A waiting fill is withdrawn only by a bump, which makes it stale
+  a_fill_stable :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_ptlb_fill_valid && !ptlb_walker_fill_ready |=>
+      (walker_ptlb_fill_valid && $stable(
+      walker_ptlb_fill
+  )) || sd_walker_bump);
+
+  // Epoch rule: no fill with an old epoch, none in a bump cycle
+  a_fill_epoch :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_ptlb_fill_valid |-> walker_ptlb_fill.epoch == walker_epoch && !sd_walker_bump);
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (!up_q) ##1 walker_epoch == $past(
+      walker_epoch
+  ) + EPOCH_W'($past(
+      sd_walker_bump
+  )));
+
+  a_trigger :
+  assert property (@(posedge clk) disable iff (!up_q) walker_rwalk_trigger_valid == fill_fire);
+
+  // One read outstanding per walk
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!up_q)
+    axi_fire |-> !outstanding_q[walker_axi_req_walk]);
+
+  a_resp_owed :
+  assert property (@(posedge clk) disable iff (!up_q)
+    axi_walker_resp_valid |-> outstanding_q[axi_walker_resp_walk]);
+
+  // A marked walk never answers, also not in the mark's own cycle
+  a_marked_silent :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_lookup_ans_valid |-> !marked_q[event_walk] && !covered_now[event_walk]);
+
+  // Slot bookkeeping
+  a_slot_new :
+  assert property (@(posedge clk) disable iff (!up_q) req_fire |-> (attached_q & req_bit) == '0);
+
+  a_ans_slots :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_lookup_ans_valid |-> walker_lookup_ans_slots != '0 &&
+      (walker_lookup_ans_slots & ~attached_q) == '0);
+
+  a_idle :
+  assert property (@(posedge clk) disable iff (!up_q)
+    walker_lookup_idle |-> walker_axi_active == '0 && !walker_ptlb_fill_valid);
+
+  // Outputs in reset and in the first cycle after it
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !up_q |->
+    !walker_axi_req_valid && !walker_lookup_ans_valid && !walker_ptlb_fill_valid &&
+      !walker_lookup_req_ready);
+
+  // Read bound per attempt, and no epoch wrap inside an attempt
+  for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
+    a_read_bound :
+    assert property (@(posedge clk) disable iff (!up_q)
+      walk_state[w] != STATE_IDLE |->
+        reads_q[w] <= ((xlate_e'(walk_xlate[w]) inside {XLATE_S, XLATE_VS}) ?
+                       READ_COUNT_W'(READS_SINGLE) : READ_COUNT_W'(READS_NESTED)));
+
+    a_no_wrap :
+    assert property (@(posedge clk) disable iff (!up_q)
+      sd_walker_bump && (walk_state[w] inside {STATE_ISSUE, STATE_WAIT}) |->
+        walker_epoch + 1'b1 != walk_epoch[w]);
+
+    c_restart :
+    cover property (@(posedge clk) disable iff (!up_q)
+      event_valid && !event_start && event_walk == WALK_W'(w) && covered_now[w]);
+  end
+
+  // The mark meets the answer in the same cycle
+  c_mark_at_answer :
+  cover property (@(posedge clk) disable iff (!up_q)
+    event_valid && !event_start && !step_issue && covered_now[event_walk] &&
+      !marked_q[event_walk]);
+
+  c_join :
+  cover property (@(posedge clk) disable iff (!up_q) walker_lookup_ans_valid && !$onehot(
+      walker_lookup_ans_slots
+  ));
+
+  c_fill_withdrawn :
+  cover property (@(posedge clk) disable iff (!up_q) $past(
+      walker_ptlb_fill_valid && !ptlb_walker_fill_ready
+  ) && !walker_ptlb_fill_valid);
+
+endmodule
+
+bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .snapshot_s_asid           (lookup_snapshot.satp.asid),
+    .snapshot_vs_asid          (lookup_snapshot.vsatp.asid),
+    .snapshot_vmid             (lookup_snapshot.hgatp.vmid),
+    .lookup_walker_req_valid   (lookup_walker_req_valid),
+    .walker_lookup_req_ready   (walker_lookup_req_ready),
+    .lookup_walker_req         (lookup_walker_req),
+    .walker_lookup_ans_valid   (walker_lookup_ans_valid),
+    .walker_lookup_ans_slots   (walker_lookup_ans_slots),
+    .walker_lookup_idle        (walker_lookup_idle),
+    .walker_ptlb_fill_valid    (walker_ptlb_fill_valid),
+    .ptlb_walker_fill_ready    (ptlb_walker_fill_ready),
+    .walker_ptlb_fill          (walker_ptlb_fill),
+    .walker_axi_req_valid      (walker_axi_req_valid),
+    .axi_walker_req_ready      (axi_walker_req_ready),
+    .walker_axi_req_walk       (walker_axi_req_walk),
+    .walker_axi_req_addr       (walker_axi_req_addr),
+    .axi_walker_resp_valid     (axi_walker_resp_valid),
+    .axi_walker_resp_walk      (axi_walker_resp_walk),
+    .walker_axi_active         (walker_axi_active),
+    .sd_walker_bump            (sd_walker_bump),
+    .sd_walker_cmd             (sd_walker_cmd),
+    .walker_epoch              (walker_epoch),
+    .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
+    .walk_state                (walk_state_q),
+    .walk_key                  (walk_key_q),
+    .walk_pos                  (walk_pos_q),
+    .event_valid               (event_valid),
+    .event_start               (event_start),
+    .event_walk                (event_walk),
+    .step_issue                (step_issue)
+);

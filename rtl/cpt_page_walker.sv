@@ -1,0 +1,435 @@
+// Page walker
+//
+// Four walk slots share one step datapath that serves one event per cycle: a
+// PTE return, which cannot wait, or else the start of a slot. A slot reads one
+// PTE at a time through the AXI master and ends by answering every front-end
+// slot attached to it and queuing one fill. A shootdown bump marks covered
+// walks, and a marked walk restarts with the new epoch instead of answering.
+
+module cpt_page_walker
+  import cpt_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // The modes are the front end's and the range roots the range walker's
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  context_t                      lookup_snapshot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                          lookup_walker_req_valid,
+    output logic                          walker_lookup_req_ready,
+    input  walk_req_t                     lookup_walker_req,
+    output logic                          walker_lookup_ans_valid,
+    output logic         [ NUM_SLOTS-1:0] walker_lookup_ans_slots,
+    output walk_result_t                  walker_lookup_ans,
+    output logic                          walker_lookup_idle,
+    output logic                          walker_ptlb_fill_valid,
+    input  logic                          ptlb_walker_fill_ready,
+    output fill_t                         walker_ptlb_fill,
+    output logic                          walker_axi_req_valid,
+    input  logic                          axi_walker_req_ready,
+    output logic         [    WALK_W-1:0] walker_axi_req_walk,
+    output logic         [      PA_W-1:0] walker_axi_req_addr,
+    input  logic                          axi_walker_resp_valid,
+    input  logic         [    WALK_W-1:0] axi_walker_resp_walk,
+    input  logic         [AXI_DATA_W-1:0] axi_walker_resp_data,
+    input  logic                          axi_walker_resp_err,
+    output logic         [ NUM_WALKS-1:0] walker_axi_active,
+    input  logic                          sd_walker_bump,
+    input  cmd_t                          sd_walker_cmd,
+    output logic         [   EPOCH_W-1:0] walker_epoch,
+    output logic                          walker_rwalk_trigger_valid,
+    output fill_t                         walker_rwalk_trigger
+);
+
+  // A command covers walks within its span widened to 512 GiB boundaries
+  localparam int unsigned TERA_PAGE_SHIFT = 27;
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_START,
+    WALK_ISSUE,
+    WALK_WAIT
+  } walk_state_e;
+
+  typedef struct packed {
+    xlate_e          xlate;
+    logic [PN_W-1:0] page;
+  } walk_key_t;
+
+  // Two-dimensional walk position: stage-1 level, G-stage level, the GPA under
+  // G-stage translation and whether that translation is implicit
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [PA_W-1:0]    pte_addr;
+    logic [LEVEL_W-1:0] s1_level;
+    logic [LEVEL_W-1:0] g_level;
+    logic [PN_W-1:0]    gpa;
+    logic               implicit_access;
+  } walk_pos_t;
+
+  walk_state_e [NUM_WALKS-1:0] walk_state_q;
+  walk_state_e [NUM_WALKS-1:0] walk_state_d;
+  logic [NUM_WALKS-1:0] walk_mark_q;
+  logic [NUM_WALKS-1:0] walk_mark_d;
+  logic [NUM_WALKS-1:0][NUM_SLOTS-1:0] walk_slots_q;
+  logic [NUM_WALKS-1:0][NUM_SLOTS-1:0] walk_slots_d;
+  walk_key_t [NUM_WALKS-1:0] walk_key_q;
+  walk_pos_t [NUM_WALKS-1:0] walk_pos_q;
+
+  logic walker_up_q;
+  logic [NUM_WALKS-1:0] walk_idle;
+  logic [NUM_WALKS-1:0] walk_covered;
+  logic [NUM_WALKS-1:0] join_hit;
+  logic join_found;
+  logic join_blocked;
+  logic [WALK_W-1:0] join_walk;
+  logic free_any;
+  logic [WALK_W-1:0] free_walk;
+  logic req_fire;
+  logic [NUM_SLOTS-1:0] req_slot_bit;
+  logic [NUM_WALKS-1:0] key_write;
+  walk_key_t key_new;
+
+  logic start_any;
+  logic [WALK_W-1:0] start_walk;
+  logic event_valid;
+  logic event_start;
+  logic [WALK_W-1:0] event_walk;
+  logic [NUM_WALKS-1:0] event_onehot;
+  logic event_marked;
+  logic event_virt;
+  logic [PPN_W-1:0] event_root_ppn;
+  logic [ASID_W-1:0] event_asid;
+  logic [VMID_W-1:0] event_vmid;
+  logic answer_fire;
+  logic restart;
+  logic [NUM_WALKS-1:0] pos_write;
+  walk_pos_t pos_new;
+
+  logic step_issue;
+  logic [PA_W-1:0] step_pte_addr;
+  logic [LEVEL_W-1:0] step_s1_level;
+  logic [LEVEL_W-1:0] step_g_level;
+  logic [PN_W-1:0] step_gpa;
+  logic step_implicit;
+  walk_result_t step_result;
+  logic step_fill_valid;
+  fill_t step_fill;
+
+  logic [NUM_WALKS-1:0] issue_want;
+  logic issue_lock_q;
+  logic [WALK_W-1:0] issue_lock_walk_q;
+  logic [WALK_W-1:0] issue_next_q;
+  logic [WALK_W-1:0] issue_pick;
+  logic [WALK_W-1:0] issue_walk;
+  logic issue_fire;
+
+  logic [EPOCH_W-1:0] epoch_q;
+  logic [EPOCH_W-1:0] epoch_next;
+  logic fill_busy;
+
+  function automatic logic covers(input cmd_t cmd, input walk_key_t key,
+                                  input logic [ASID_W-1:0] s_asid, input logic [ASID_W-1:0] vs_asid,
+                                  input logic [VMID_W-1:0] vmid);
+    logic vmid_hit;
+    logic asid_hit;
+    logic span_hit;
+    logic stage_hit;
+    vmid_hit = cmd.vmid_all | (cmd.vmid == vmid);
+    span_hit = (key.page[PN_W-1:TERA_PAGE_SHIFT] >= cmd.first_page[PN_W-1:TERA_PAGE_SHIFT]) &&
+        (key.page[PN_W-1:TERA_PAGE_SHIFT] <= cmd.last_page[PN_W-1:TERA_PAGE_SHIFT]);
+    if (cmd.stage_vs) begin
+      stage_hit = (key.xlate inside {XLATE_VS, XLATE_VSG}) & vmid_hit;
+      asid_hit  = cmd.asid_all | (cmd.asid == vs_asid);
+    end else begin
+      stage_hit = key.xlate == XLATE_S;
+      asid_hit  = cmd.asid_all | (cmd.asid == s_asid);
+    end
+    unique case (cmd.op)
+      OP_INV_RANGE: covers = stage_hit & asid_hit & span_hit;
+      OP_INV_ASID: covers = stage_hit & asid_hit;
+      OP_INV_GPA, OP_INV_VMID:
+      covers = (key.xlate inside {XLATE_VS, XLATE_G, XLATE_VSG}) & vmid_hit;
+      OP_INV_ALL: covers = 1'b1;
+      default: covers = 1'b0;
+    endcase
+  endfunction
+
+  // Slot status
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      walk_idle[w] = walk_state_q[w] == WALK_IDLE;
+      walk_covered[w] = sd_walker_bump & !walk_idle[w] & covers(
+        sd_walker_cmd,
+        walk_key_q[w],
+        lookup_snapshot.satp.asid,
+        lookup_snapshot.vsatp.asid,
+        lookup_snapshot.hgatp.vmid
+      );
+      join_hit[w] = !walk_idle[w] & (walk_key_q[w].page == lookup_walker_req.page) &
+          (walk_key_q[w].xlate == lookup_walker_req.xlate);
+    end
+  end
+
+  // Join or start
+  always_comb begin
+    join_walk = '0;
+    free_walk = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      if (join_hit[w]) join_walk = WALK_W'(w);
+      if (walk_idle[w]) free_walk = WALK_W'(w);
+    end
+  end
+
+  assign join_found = |join_hit;
+  assign free_any = |walk_idle;
+
+  // A join waits while its walk is in the step datapath, so that the slot bit
+  // never arrives in the cycle the walk answers or restarts.
+  assign join_blocked = |(join_hit & event_onehot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_up_q <= 1'b0;
+    end else begin
+      walker_up_q <= 1'b1;
+    end
+  end
+
+  assign walker_lookup_req_ready = walker_up_q & (join_found ? !join_blocked : free_any);
+  assign req_fire = lookup_walker_req_valid & walker_lookup_req_ready;
+  assign req_slot_bit = NUM_SLOTS'(1) << lookup_walker_req.slot;
+
+  assign key_new.xlate = lookup_walker_req.xlate;
+  assign key_new.page = lookup_walker_req.page;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      key_write[w] = req_fire & !join_found & (free_walk == WALK_W'(w));
+    end
+  end
+
+  // Event choice: a PTE return has no ready, so it always wins
+  always_comb begin
+    start_walk = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      if (walk_state_q[w] == WALK_START) start_walk = WALK_W'(w);
+    end
+  end
+
+  always_comb begin
+    start_any = 1'b0;
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      start_any |= walk_state_q[w] == WALK_START;
+    end
+  end
+
+  assign event_valid = axi_walker_resp_valid | start_any;
+  assign event_start = !axi_walker_resp_valid;
+  assign event_walk = axi_walker_resp_valid ? axi_walker_resp_walk : start_walk;
+  assign event_onehot = event_valid ? (NUM_WALKS'(1) << event_walk) : '0;
+  assign event_marked = walk_mark_q[event_walk] | walk_covered[event_walk];
+
+  // Step datapath
+  assign event_virt = walk_key_q[event_walk].xlate != XLATE_S;
+  assign event_root_ppn = event_virt ? lookup_snapshot.vsatp.ppn : lookup_snapshot.satp.ppn;
+  assign event_asid = event_virt ? lookup_snapshot.vsatp.asid : lookup_snapshot.satp.asid;
+  assign event_vmid = event_virt ? lookup_snapshot.hgatp.vmid : '0;
+
+  cpt_walk_step u_step (
+      .step_start     (event_start),
+      .walk_root_ppn  (event_root_ppn),
+      .walk_asid      (event_asid),
+      .walk_vmid      (event_vmid),
+      .walk_xlate     (walk_key_q[event_walk].xlate),
+      .walk_page      (walk_key_q[event_walk].page),
+      .walk_epoch     (walk_pos_q[event_walk].epoch),
+      .walk_s1_level  (walk_pos_q[event_walk].s1_level),
+      .walk_g_level   (walk_pos_q[event_walk].g_level),
+      .walk_gpa       (walk_pos_q[event_walk].gpa),
+      .walk_implicit  (walk_pos_q[event_walk].implicit_access),
+      .pte_data       (axi_walker_resp_data),
+      .pte_err        (axi_walker_resp_err),
+      .step_issue     (step_issue),
+      .step_pte_addr  (step_pte_addr),
+      .step_s1_level  (step_s1_level),
+      .step_g_level   (step_g_level),
+      .step_gpa       (step_gpa),
+      .step_implicit  (step_implicit),
+      .step_result    (step_result),
+      .step_fill_valid(step_fill_valid),
+      .step_fill      (step_fill)
+  );
+
+  // A mark, also one that arrives in this cycle, turns an answer or a PTE
+  // return into a restart. A start event clears it, since the walk has read
+  // nothing yet.
+  assign answer_fire = event_valid & !step_issue & !event_marked;
+  assign restart = event_valid & event_marked & (!event_start | !step_issue);
+
+  assign epoch_next = epoch_q + EPOCH_W'(sd_walker_bump);
+
+  assign pos_new.epoch = event_start ? epoch_next : walk_pos_q[event_walk].epoch;
+  assign pos_new.pte_addr = step_pte_addr;
+  assign pos_new.s1_level = step_s1_level;
+  assign pos_new.g_level = step_g_level;
+  assign pos_new.gpa = step_gpa;
+  assign pos_new.implicit_access = step_implicit;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      pos_write[w] = event_onehot[w] & (event_start | (step_issue & !restart));
+    end
+  end
+
+  // Issue arbiter: round-robin, held until the AXI master takes the read
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      issue_want[w] = walk_state_q[w] == WALK_ISSUE;
+    end
+  end
+
+  always_comb begin
+    issue_pick = issue_next_q;
+    for (int offset = NUM_WALKS - 1; offset >= 0; offset--) begin
+      if (issue_want[issue_next_q+WALK_W'(offset)]) issue_pick = issue_next_q + WALK_W'(offset);
+    end
+  end
+
+  assign issue_walk = issue_lock_q ? issue_lock_walk_q : issue_pick;
+  assign walker_axi_req_valid = issue_lock_q | (|issue_want);
+  assign walker_axi_req_walk = issue_walk;
+  assign walker_axi_req_addr = walk_pos_q[issue_walk].pte_addr;
+  assign issue_fire = walker_axi_req_valid & axi_walker_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_lock_q <= 1'b0;
+      issue_lock_walk_q <= '0;
+      issue_next_q <= '0;
+    end else begin
+      issue_lock_q <= walker_axi_req_valid & !axi_walker_req_ready;
+      if (walker_axi_req_valid) begin
+        issue_lock_walk_q <= issue_walk;
+      end
+      if (issue_fire) begin
+        issue_next_q <= issue_walk + 1'b1;
+      end
+    end
+  end
+
+  // Slot control
+  always_comb begin
+    walk_state_d = walk_state_q;
+    walk_mark_d  = walk_mark_q | walk_covered;
+    walk_slots_d = walk_slots_q;
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      if (key_write[w]) begin
+        walk_state_d[w] = WALK_START;
+        walk_mark_d[w]  = 1'b0;
+        walk_slots_d[w] = req_slot_bit;
+      end
+      if (req_fire && join_found && join_walk == WALK_W'(w)) begin
+        walk_slots_d[w] = walk_slots_q[w] | req_slot_bit;
+      end
+      if (issue_fire && issue_walk == WALK_W'(w)) begin
+        walk_state_d[w] = WALK_WAIT;
+      end
+      if (event_onehot[w]) begin
+        if (event_start) begin
+          walk_mark_d[w] = 1'b0;
+        end
+        if (restart) begin
+          walk_state_d[w] = WALK_START;
+        end else if (step_issue) begin
+          walk_state_d[w] = WALK_ISSUE;
+        end else begin
+          walk_state_d[w] = WALK_IDLE;
+          walk_slots_d[w] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q <= {NUM_WALKS{WALK_IDLE}};
+      walk_mark_q  <= '0;
+      walk_slots_q <= '0;
+    end else begin
+      walk_state_q <= walk_state_d;
+      walk_mark_q  <= walk_mark_d;
+      walk_slots_q <= walk_slots_d;
+    end
+  end
+
+  // Slot payloads
+  for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
+    logic key_clk;
+    logic pos_clk;
+    walk_key_t key_q;
+    walk_pos_t pos_q;
+
+    cpt_clock_gate u_key_gate (
+        .clk      (clk),
+        .enable   (key_write[w]),
+        .gated_clk(key_clk)
+    );
+
+    always_ff @(posedge key_clk) begin
+      key_q <= key_new;
+    end
+
+    assign walk_key_q[w] = key_q;
+
+    cpt_clock_gate u_pos_gate (
+        .clk      (clk),
+        .enable   (pos_write[w]),
+        .gated_clk(pos_clk)
+    );
+
+    always_ff @(posedge pos_clk) begin
+      pos_q <= pos_new;
+    end
+
+    assign walk_pos_q[w] = pos_q;
+  end
+
+  // Epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else if (sd_walker_bump) begin
+      epoch_q <= epoch_next;
+    end
+  end
+
+  assign walker_epoch = epoch_q;
+
+  // Answer
+  assign walker_lookup_ans_valid = answer_fire;
+  assign walker_lookup_ans_slots = walk_slots_q[event_walk];
+  assign walker_lookup_ans = step_result;
+
+  // Fill
+  cpt_fill_queue u_fill_queue (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .push_valid            (answer_fire & step_fill_valid),
+      .push_fill             (step_fill),
+      .walker_epoch          (epoch_q),
+      .sd_walker_bump        (sd_walker_bump),
+      .walker_ptlb_fill_valid(walker_ptlb_fill_valid),
+      .ptlb_walker_fill_ready(ptlb_walker_fill_ready),
+      .walker_ptlb_fill      (walker_ptlb_fill),
+      .queue_busy            (fill_busy)
+  );
+
+  assign walker_rwalk_trigger_valid = walker_ptlb_fill_valid & ptlb_walker_fill_ready;
+  assign walker_rwalk_trigger = walker_ptlb_fill;
+
+  // Status
+  assign walker_lookup_idle = (&walk_idle) & !fill_busy;
+  assign walker_axi_active = ~walk_idle;
+
+endmodule

@@ -1,0 +1,234 @@
+// Context table
+//
+// Eight entries of {V, ASID, VMID} stand in for full contexts in the flop arrays.
+// A fill looks its context up combinationally and allocates an entry if it is
+// missing, taking an invalid entry first and otherwise the next one round-robin
+// that is not a current context of the snapshot. The indices of the two current
+// contexts are registered and recomputed after every snapshot load or allocation.
+
+module cpt_context_table
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Only the ASIDs and the VMID of the snapshot name the current contexts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input context_t lookup_snapshot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     lookup_snapshot_load,
+
+    input  logic              alloc_valid,
+    input  logic              alloc_virt,
+    input  logic [ASID_W-1:0] alloc_asid,
+    input  logic [VMID_W-1:0] alloc_vmid,
+    output logic [ CTX_W-1:0] ctx_alloc_idx,
+    output logic              ctx_evict_valid,
+    output logic [ CTX_W-1:0] ctx_evict_idx,
+
+    output logic [1:0]              ctx_cur_valid,
+    output logic [1:0][  CTX_W-1:0] ctx_cur_idx,
+    output logic [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+
+    // The command's pages select entries elsewhere, never contexts
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cmd_t               sd_ctx_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [NUM_CTX-1:0] ctx_sd_match,
+    output logic [NUM_CTX-1:0] ctx_sd_vm_match
+);
+
+  localparam int unsigned NUM_CURRENT = 2;
+
+  typedef struct packed {
+    logic              virt;
+    logic [ASID_W-1:0] asid;
+    logic [VMID_W-1:0] vmid;
+  } ctx_key_t;
+
+  function automatic logic [CTX_W-1:0] ctx_index(input logic [NUM_CTX-1:0] onehot);
+    logic [CTX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_CTX; i++) begin
+      if (onehot[i]) begin
+        index |= CTX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [NUM_CTX-1:0] entry_valid_q;
+  logic [NUM_CTX-1:0] entry_valid_d;
+  ctx_key_t [NUM_CTX-1:0] entry_q;
+  ctx_key_t [NUM_CTX-1:0] entry_d;
+  ctx_key_t [NUM_CURRENT-1:0] current_key;
+  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match;
+  logic [NUM_CTX-1:0] current_any;
+  ctx_key_t alloc_key;
+  logic [NUM_CTX-1:0] alloc_match;
+  logic [NUM_CTX-1:0] invalid_pick;
+  logic [NUM_CTX-1:0] rotate_pick;
+  logic [NUM_CTX-1:0] victim;
+  logic [CTX_W-1:0] victim_idx;
+  logic [CTX_W-1:0] rr_next_q;
+  logic alloc_write;
+  logic [NUM_CTX-1:0] entry_write;
+  logic load_done_q;
+  logic current_update;
+
+  // Current contexts of the snapshot
+  always_comb begin
+    current_key[0] = '{virt: 1'b0, asid: lookup_snapshot.satp.asid, vmid: '0};
+    current_key[1] = '{
+        virt: 1'b1,
+        asid: lookup_snapshot.vsatp.asid,
+        vmid: lookup_snapshot.hgatp.vmid
+    };
+    for (int v = 0; v < NUM_CURRENT; v++) begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        current_match[v][i] = entry_valid_q[i] && entry_q[i] == current_key[v];
+      end
+    end
+    current_any = current_match[0] | current_match[1];
+  end
+
+  // Allocation lookup
+  assign alloc_key = '{virt: alloc_virt, asid: alloc_asid, vmid: alloc_vmid};
+
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      alloc_match[i] = entry_valid_q[i] && entry_q[i] == alloc_key;
+    end
+  end
+
+  // Victim: lowest invalid entry, else the next non-current one from rr_next_q
+  always_comb begin
+    invalid_pick = '0;
+    for (int i = NUM_CTX - 1; i >= 0; i--) begin
+      if (!entry_valid_q[i]) begin
+        invalid_pick = '0;
+        invalid_pick[i] = 1'b1;
+      end
+    end
+    rotate_pick = '0;
+    for (int k = NUM_CTX - 1; k >= 0; k--) begin
+      logic [CTX_W-1:0] index;
+      index = rr_next_q + CTX_W'(k);
+      if (!current_any[index]) begin
+        rotate_pick = '0;
+        rotate_pick[index] = 1'b1;
+      end
+    end
+    victim = (|invalid_pick) ? invalid_pick : rotate_pick;
+  end
+
+  assign victim_idx = ctx_index(victim);
+  assign alloc_write = alloc_valid && !(|alloc_match);
+  assign entry_write = alloc_write ? victim : '0;
+
+  assign ctx_alloc_idx = (|alloc_match) ? ctx_index(alloc_match) : victim_idx;
+  assign ctx_evict_valid = alloc_write && (|(victim & entry_valid_q));
+  assign ctx_evict_idx = victim_idx;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      entry_valid_d[i] = entry_valid_q[i] || entry_write[i];
+      entry_d[i] = entry_write[i] ? alloc_key : entry_q[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      rr_next_q <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+      if (ctx_evict_valid) begin
+        rr_next_q <= victim_idx + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_CTX; i++) begin : g_entry
+    logic entry_clk;
+
+    cpt_clock_gate u_entry_gate (
+        .clk      (clk),
+        .enable   (entry_write[i]),
+        .gated_clk(entry_clk)
+    );
+
+    ctx_key_t key_q;
+
+    always_ff @(posedge entry_clk) begin
+      key_q <= alloc_key;
+    end
+
+    assign entry_q[i] = key_q;
+  end
+
+  // Current indices, from the table as it will be after this cycle's write.
+  // The snapshot register changes at the end of a load cycle, so we recompute
+  // in the cycle after the load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_done_q <= 1'b0;
+    end else begin
+      load_done_q <= lookup_snapshot_load;
+    end
+  end
+
+  assign current_update = load_done_q || alloc_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_cur_valid <= '0;
+      ctx_cur_idx <= '0;
+      ctx_cur_vm_mask <= '0;
+    end else if (current_update) begin
+      for (int v = 0; v < NUM_CURRENT; v++) begin
+        logic [NUM_CTX-1:0] next_match;
+        for (int i = 0; i < NUM_CTX; i++) begin
+          next_match[i] = entry_valid_d[i] && entry_d[i] == current_key[v];
+          ctx_cur_vm_mask[v][i] <= entry_valid_d[i] && entry_d[i].virt == current_key[v].virt &&
+              entry_d[i].vmid == current_key[v].vmid;
+        end
+        ctx_cur_valid[v] <= |next_match;
+        ctx_cur_idx[v]   <= ctx_index(next_match);
+      end
+    end
+  end
+
+  // Shootdown match. Stage S commands ignore the VMID, G-stage commands every ASID.
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      logic vmid_hit;
+      logic asid_hit;
+      vmid_hit = sd_ctx_cmd.vmid_all || entry_q[i].vmid == sd_ctx_cmd.vmid;
+      asid_hit = sd_ctx_cmd.asid_all || entry_q[i].asid == sd_ctx_cmd.asid;
+      ctx_sd_vm_match[i] = 1'b0;
+      ctx_sd_match[i] = 1'b0;
+      unique case (sd_ctx_cmd.op)
+        OP_INV_RANGE, OP_INV_ASID: begin
+          if (sd_ctx_cmd.stage_vs) begin
+            ctx_sd_vm_match[i] = entry_valid_q[i] && entry_q[i].virt && vmid_hit;
+          end else begin
+            ctx_sd_vm_match[i] = entry_valid_q[i] && !entry_q[i].virt;
+          end
+          ctx_sd_match[i] = ctx_sd_vm_match[i] && asid_hit;
+        end
+        OP_INV_GPA, OP_INV_VMID: begin
+          ctx_sd_vm_match[i] = entry_valid_q[i] && entry_q[i].virt && vmid_hit;
+          ctx_sd_match[i] = ctx_sd_vm_match[i];
+        end
+        OP_INV_ALL: begin
+          ctx_sd_vm_match[i] = entry_valid_q[i];
+          ctx_sd_match[i] = entry_valid_q[i];
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,694 @@
+// Lookup front end
+//
+// We take at most one request per cycle from the ITLB and DTLB ports (round-robin)
+// into one of eight slots and look it up over three stages: key register, TLB
+// answer, response register. Hits, lookup-time faults and bare identity answers
+// leave in the third cycle when the port's response register is free, otherwise
+// they wait in their slot. Misses wait in their slot, go to the walker oldest
+// first, and every slot that a walk answers checks the result against its own
+// request.
+
+module cpt_lookup
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic     [NUM_PORTS-1:0] l1_req_valid,
+    output logic     [NUM_PORTS-1:0] l1_req_ready,
+    input  l1_req_t  [NUM_PORTS-1:0] l1_req,
+    output logic     [NUM_PORTS-1:0] l1_resp_valid,
+    input  logic     [NUM_PORTS-1:0] l1_resp_ready,
+    output l1_resp_t [NUM_PORTS-1:0] l1_resp,
+
+    input  context_t ctx_in,
+    output context_t lookup_snapshot,
+    output logic     lookup_snapshot_load,
+    input  logic     walker_lookup_idle,
+    input  logic     rwalk_lookup_idle,
+
+    output logic        lookup_tlb_valid_s1,
+    output lookup_key_t lookup_tlb_key_s1,
+    input  logic        ptlb_lookup_hit_s2,
+    input  hit_t        ptlb_lookup_hit_data_s2,
+    input  logic        ptlb_lookup_block,
+    input  logic        rtlb_lookup_hit_s2,
+    input  hit_t        rtlb_lookup_hit_data_s2,
+
+    output logic                         lookup_walker_req_valid,
+    input  logic                         walker_lookup_req_ready,
+    output walk_req_t                    lookup_walker_req,
+    input  logic                         walker_lookup_ans_valid,
+    input  logic         [NUM_SLOTS-1:0] walker_lookup_ans_slots,
+    input  walk_result_t                 walker_lookup_ans,
+
+    input  logic                 sd_lookup_hold,
+    output logic                 lookup_sd_idle,
+    output logic [NUM_SLOTS-1:0] lookup_sd_resp_pending
+);
+
+  localparam int unsigned PORT_W = $clog2(NUM_PORTS);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE = 3'd0,
+    SLOT_PIPE = 3'd1,
+    SLOT_MISS = 3'd2,
+    SLOT_WALK = 3'd3,
+    SLOT_RESP = 3'd4,
+    SLOT_SEND = 3'd5
+  } slot_state_e;
+
+  // Request fields for the permission check
+  typedef struct packed {
+    access_e access;
+    priv_e   priv;
+    logic    virt;
+    logic    sum;
+    logic    mxr;
+    logic    vmxr;
+  } slot_check_t;
+
+  // Request fields kept while the slot is busy. addr is VA[55:12], enough for
+  // the walker page, the bare identity PPN and a lookup-time GPA.
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    xlate_e           xlate;
+    logic [PPN_W-1:0] addr;
+    slot_check_t      check;
+  } slot_req_t;
+
+  // Finished answer of a slot. ppn holds the GPA page on a guest-page fault.
+  typedef struct packed {
+    result_e          result;
+    logic [PPN_W-1:0] ppn;
+    page_size_e       size;
+    pte_perm_t        perm_s1;
+    pte_perm_t        perm_g;
+    logic             implicit_access;
+  } slot_resp_t;
+
+  function automatic l1_req_t permission_request(input slot_check_t fields);
+    l1_req_t request;
+    request = '0;
+    request.access = fields.access;
+    request.priv = fields.priv;
+    request.virt = fields.virt;
+    request.sum = fields.sum;
+    request.mxr = fields.mxr;
+    request.vmxr = fields.vmxr;
+    return request;
+  endfunction
+
+  function automatic l1_resp_t port_response(input logic [TAG_W-1:0] tag, input slot_resp_t answer);
+    l1_resp_t response;
+    response = '0;
+    response.tag = tag;
+    response.result = answer.result;
+    response.implicit_access = answer.implicit_access;
+    if (answer.result == RESULT_GUEST_PAGE_FAULT) begin
+      response.gpa_page = answer.ppn[PN_W-1:0];
+    end else begin
+      response.ppn = answer.ppn;
+      response.size = answer.size;
+      response.perm_s1 = answer.perm_s1;
+      response.perm_g = answer.perm_g;
+    end
+    return response;
+  endfunction
+
+  function automatic slot_resp_t walk_response(input walk_result_t walk, input xlate_e xlate,
+                                               input slot_check_t check);
+    slot_resp_t answer;
+    l1_req_t request;
+    request = permission_request(check);
+    answer = '0;
+    answer.result =
+        check_result(xlate, walk.fault_early, walk.fault_late, walk.perm_s1, walk.perm_g, request);
+    if (answer.result == RESULT_OK) begin
+      answer.ppn = walk.ppn;
+      answer.size = walk.size;
+      answer.perm_s1 = walk.perm_s1;
+      answer.perm_g = walk.perm_g;
+    end else if (answer.result == RESULT_GUEST_PAGE_FAULT) begin
+      answer.ppn = PPN_W'(walk.gpa_page);
+      answer.implicit_access = walk.implicit_access;
+    end
+    return answer;
+  endfunction
+
+  // Oldest candidate: no other candidate is older
+  function automatic logic [NUM_SLOTS-1:0] oldest_slot(
+      input logic [NUM_SLOTS-1:0] candidates, input logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older);
+    logic [NUM_SLOTS-1:0] oldest;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      oldest[i] = candidates[i] && !(|(candidates & older[i]));
+    end
+    return oldest;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(input logic [NUM_SLOTS-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (onehot[i]) begin
+        index |= SLOT_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Slot control
+  slot_state_e [NUM_SLOTS-1:0] slot_state_q;
+  slot_state_e [NUM_SLOTS-1:0] slot_state_d;
+  logic [NUM_SLOTS-1:0][PORT_W-1:0] slot_port_q;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older_q;
+  logic [NUM_SLOTS-1:0] slot_free;
+  logic [NUM_SLOTS-1:0] slot_miss;
+  logic [NUM_SLOTS-1:0] slot_waiting;
+  logic [NUM_SLOTS-1:0] slot_alloc;
+  logic [NUM_SLOTS-1:0] slot_to_walker;
+  logic [NUM_SLOTS-1:0] slot_answered;
+  logic [NUM_SLOTS-1:0] slot_resp_write;
+  logic [NUM_SLOTS-1:0] slot_alloc_pick;
+
+  // Slot payload banks
+  slot_req_t [NUM_SLOTS-1:0] slot_req_q;
+  slot_resp_t [NUM_SLOTS-1:0] slot_resp_q;
+  slot_resp_t [NUM_SLOTS-1:0] slot_resp_d;
+
+  // Context
+  context_t ctx_q;
+  context_t snapshot_q;
+  logic snapshot_valid_q;
+  logic lookup_active_q;
+  logic context_settled;
+  logic pipeline_empty;
+
+  // Arbitration and stage 0
+  logic accept_open;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] port_slots;
+  logic [NUM_PORTS-1:0] port_blocked;
+  logic [NUM_PORTS-1:0] port_eligible;
+  logic [NUM_PORTS-1:0] port_accept;
+  logic [PORT_W-1:0] rr_priority_q;
+  logic accept_s0;
+  logic [PORT_W-1:0] port_s0;
+  logic [SLOT_W-1:0] slot_s0;
+  l1_req_t request_s0;
+  xlate_e xlate_s0;
+  lookup_key_t key_s0;
+  logic early_s0;
+  result_e early_result_s0;
+  slot_req_t slot_req_s0;
+  logic sv48_s;
+  logic sv48_vs;
+  logic sv48_g;
+  logic canonical_s0;
+
+  // Stage 1
+  logic valid_s1_q;
+  logic tlb_valid_s1_q;
+  logic [SLOT_W-1:0] slot_s1_q;
+  logic [PORT_W-1:0] port_s1_q;
+  result_e early_result_s1_q;
+  lookup_key_t key_s1_q;
+
+  // Stage 2
+  logic valid_s2_q;
+  logic tlb_valid_s2_q;
+  logic [SLOT_W-1:0] slot_s2_q;
+  logic [PORT_W-1:0] port_s2_q;
+  result_e early_result_s2_q;
+  slot_req_t request_s2;
+  hit_t hit_data_s2;
+  logic hit_s2;
+  result_e hit_result_s2;
+  logic miss_s2;
+  logic answer_s2;
+  slot_resp_t answer_data_s2;
+
+  // Response registers
+  logic [NUM_PORTS-1:0] resp_valid_q;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q;
+  l1_resp_t [NUM_PORTS-1:0] resp_q;
+  logic [NUM_PORTS-1:0] resp_free;
+  logic [NUM_PORTS-1:0] resp_done;
+  logic [NUM_PORTS-1:0] resp_load_pipe;
+  logic [NUM_PORTS-1:0] resp_load_slot;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_oldest;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_oldest_slot;
+  l1_resp_t [NUM_PORTS-1:0] resp_d;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_send;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_release;
+
+  // Walker hand-off
+  logic [NUM_SLOTS-1:0] walker_oldest;
+  logic [SLOT_W-1:0] walker_slot;
+  xlate_e walker_xlate;
+  logic [PN_W-1:0] walker_addr;
+
+  // Slot classes
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      slot_free[i] = slot_state_q[i] == SLOT_FREE;
+      slot_miss[i] = slot_state_q[i] == SLOT_MISS;
+      slot_waiting[i] = slot_state_q[i] == SLOT_RESP;
+      lookup_sd_resp_pending[i] = slot_state_q[i] inside {SLOT_RESP, SLOT_SEND};
+    end
+  end
+
+  // Context snapshot. ctx_q is a data register sampled every cycle, so it has
+  // no reset.
+  always_ff @(posedge clk) begin
+    ctx_q <= ctx_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_active_q <= 1'b0;
+    end else begin
+      lookup_active_q <= 1'b1;
+    end
+  end
+
+  assign pipeline_empty = !valid_s1_q && !valid_s2_q;
+  assign context_settled = snapshot_valid_q && (ctx_q == snapshot_q);
+  assign lookup_snapshot_load = lookup_active_q && !context_settled && (&slot_free) &&
+      pipeline_empty && walker_lookup_idle && rwalk_lookup_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_valid_q <= 1'b0;
+    end else if (lookup_snapshot_load) begin
+      snapshot_valid_q <= 1'b1;
+    end
+  end
+
+  logic snapshot_clk;
+
+  cpt_clock_gate u_snapshot_gate (
+      .clk      (clk),
+      .enable   (lookup_snapshot_load),
+      .gated_clk(snapshot_clk)
+  );
+
+  always_ff @(posedge snapshot_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_q <= '0;
+    end else begin
+      snapshot_q <= ctx_q;
+    end
+  end
+
+  assign lookup_snapshot = snapshot_q;
+
+  // Port arbitration. A port with a response waiting in a slot takes no new
+  // request until that response has left, because a stream of hits on the port
+  // would otherwise keep the response register busy and starve the waiting one.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        port_slots[p][i] = slot_port_q[i] == PORT_W'(p);
+      end
+      port_blocked[p]  = |(slot_waiting & port_slots[p]);
+      port_eligible[p] = l1_req_valid[p] && !port_blocked[p];
+    end
+  end
+
+  assign accept_open = lookup_active_q && (|slot_free) && !sd_lookup_hold && !ptlb_lookup_block &&
+      context_settled;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      l1_req_ready[p] = accept_open && !port_blocked[p] &&
+          (rr_priority_q == PORT_W'(p) || !port_eligible[NUM_PORTS-1-p]);
+    end
+  end
+
+  assign port_accept = l1_req_valid & l1_req_ready;
+  assign accept_s0 = |port_accept;
+  assign port_s0 = PORT_W'(port_accept[1]);
+  assign request_s0 = l1_req[port_s0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_priority_q <= '0;
+    end else if (accept_s0) begin
+      rr_priority_q <= ~port_s0;
+    end
+  end
+
+  // Free slot, lowest index first
+  always_comb begin
+    slot_alloc_pick = '0;
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+      if (slot_free[i]) begin
+        slot_alloc_pick = '0;
+        slot_alloc_pick[i] = 1'b1;
+      end
+    end
+  end
+
+  assign slot_s0 = slot_index(slot_alloc_pick);
+  assign slot_alloc = accept_s0 ? slot_alloc_pick : '0;
+
+  // Translation regime and key
+  assign sv48_s = snapshot_q.satp.mode == MODE_SV48;
+  assign sv48_vs = snapshot_q.vsatp.mode == MODE_SV48;
+  assign sv48_g = snapshot_q.hgatp.mode == MODE_SV48;
+
+  always_comb begin
+    if (!request_s0.virt) begin
+      xlate_s0 = sv48_s ? XLATE_S : XLATE_BARE;
+    end else if (sv48_vs) begin
+      xlate_s0 = sv48_g ? XLATE_VSG : XLATE_VS;
+    end else begin
+      xlate_s0 = sv48_g ? XLATE_G : XLATE_BARE;
+    end
+  end
+
+  assign canonical_s0 = (&request_s0.va_page[VA_PAGE_W-1:VPN_W-1]) ||
+      !(|request_s0.va_page[VA_PAGE_W-1:VPN_W-1]);
+
+  always_comb begin
+    key_s0 = '0;
+    key_s0.page = PN_W'(request_s0.va_page[VPN_W-1:0]);
+    early_s0 = 1'b0;
+    early_result_s0 = RESULT_OK;
+    unique case (xlate_s0)
+      XLATE_S: begin
+        key_s0.stage = STAGE_S;
+        key_s0.asid = snapshot_q.satp.asid;
+        early_s0 = !canonical_s0;
+        early_result_s0 = RESULT_PAGE_FAULT;
+      end
+      XLATE_VS, XLATE_VSG: begin
+        key_s0.stage = xlate_s0 == XLATE_VS ? STAGE_VS : STAGE_VSG;
+        key_s0.asid = snapshot_q.vsatp.asid;
+        key_s0.vmid = snapshot_q.hgatp.vmid;
+        early_s0 = !canonical_s0;
+        early_result_s0 = RESULT_PAGE_FAULT;
+      end
+      XLATE_G: begin
+        key_s0.stage = STAGE_G;
+        key_s0.vmid = snapshot_q.hgatp.vmid;
+        key_s0.page = request_s0.va_page[PN_W-1:0];
+        early_s0 = |request_s0.va_page[VA_PAGE_W-1:PN_W];
+        early_result_s0 = RESULT_GUEST_PAGE_FAULT;
+      end
+      default: begin
+        early_s0 = 1'b1;
+        early_result_s0 = (|request_s0.va_page[VA_PAGE_W-1:PPN_W]) ? RESULT_ACCESS_FAULT : RESULT_OK;
+      end
+    endcase
+  end
+
+  always_comb begin
+    slot_req_s0.tag = request_s0.tag;
+    slot_req_s0.xlate = xlate_s0;
+    slot_req_s0.addr = request_s0.va_page[PPN_W-1:0];
+    slot_req_s0.check.access = request_s0.access;
+    slot_req_s0.check.priv = request_s0.priv;
+    slot_req_s0.check.virt = request_s0.virt;
+    slot_req_s0.check.sum = request_s0.sum;
+    slot_req_s0.check.mxr = request_s0.mxr;
+    slot_req_s0.check.vmxr = request_s0.vmxr;
+  end
+
+  // Stage 1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1_q <= 1'b0;
+      tlb_valid_s1_q <= 1'b0;
+      slot_s1_q <= '0;
+      port_s1_q <= '0;
+      early_result_s1_q <= RESULT_OK;
+    end else begin
+      valid_s1_q <= accept_s0;
+      tlb_valid_s1_q <= accept_s0 && !early_s0;
+      slot_s1_q <= slot_s0;
+      port_s1_q <= port_s0;
+      early_result_s1_q <= early_result_s0;
+    end
+  end
+
+  // The key drives the SRAM address and the flop-array compares, so it comes
+  // straight from flops.
+  always_ff @(posedge clk) begin
+    key_s1_q <= key_s0;
+  end
+
+  assign lookup_tlb_valid_s1 = tlb_valid_s1_q;
+  assign lookup_tlb_key_s1   = key_s1_q;
+
+  // Stage 2
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2_q <= 1'b0;
+      tlb_valid_s2_q <= 1'b0;
+      slot_s2_q <= '0;
+      port_s2_q <= '0;
+      early_result_s2_q <= RESULT_OK;
+    end else begin
+      valid_s2_q <= valid_s1_q;
+      tlb_valid_s2_q <= tlb_valid_s1_q;
+      slot_s2_q <= slot_s1_q;
+      port_s2_q <= port_s1_q;
+      early_result_s2_q <= early_result_s1_q;
+    end
+  end
+
+  assign request_s2 = slot_req_q[slot_s2_q];
+  assign hit_s2 = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
+
+  // Range hits first, reported as 4 KiB
+  always_comb begin
+    if (rtlb_lookup_hit_s2) begin
+      hit_data_s2 = rtlb_lookup_hit_data_s2;
+      hit_data_s2.size = SIZE_4K;
+    end else begin
+      hit_data_s2 = ptlb_lookup_hit_data_s2;
+    end
+  end
+
+  assign hit_result_s2 = check_result(
+      request_s2.xlate,
+      RESULT_OK,
+      RESULT_OK,
+      hit_data_s2.perm_s1,
+      hit_data_s2.perm_g,
+      permission_request(
+          request_s2.check)
+  );
+
+  // A G-stage denial on a hit needs the GPA, which only the walker has
+  assign miss_s2 = tlb_valid_s2_q && (!hit_s2 || hit_result_s2 == RESULT_GUEST_PAGE_FAULT);
+  assign answer_s2 = valid_s2_q && !miss_s2;
+
+  always_comb begin
+    answer_data_s2 = '0;
+    if (tlb_valid_s2_q) begin
+      answer_data_s2.result = hit_result_s2;
+      if (hit_result_s2 == RESULT_OK) begin
+        answer_data_s2.ppn = hit_data_s2.ppn;
+        answer_data_s2.size = hit_data_s2.size;
+        answer_data_s2.perm_s1 = hit_data_s2.perm_s1;
+        answer_data_s2.perm_g = hit_data_s2.perm_g;
+      end
+    end else begin
+      answer_data_s2.result = early_result_s2_q;
+      if (early_result_s2_q == RESULT_OK) begin
+        answer_data_s2.ppn = request_s2.addr;
+      end else if (early_result_s2_q == RESULT_GUEST_PAGE_FAULT) begin
+        answer_data_s2.ppn = PPN_W'(request_s2.addr[PN_W-1:0]);
+      end
+    end
+  end
+
+  // Response registers: the pipeline goes first, then the oldest waiting slot
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      resp_free[p] = !resp_valid_q[p] || l1_resp_ready[p];
+      resp_done[p] = resp_valid_q[p] && l1_resp_ready[p];
+      resp_oldest[p] = oldest_slot(slot_waiting & port_slots[p], slot_older_q);
+      resp_oldest_slot[p] = slot_index(resp_oldest[p]);
+      resp_load_pipe[p] = answer_s2 && port_s2_q == PORT_W'(p) && resp_free[p];
+      resp_load_slot[p] = !(answer_s2 && port_s2_q == PORT_W'(p)) && resp_free[p] &&
+          (|resp_oldest[p]);
+      if (resp_load_pipe[p]) begin
+        resp_d[p] = port_response(request_s2.tag, answer_data_s2);
+      end else begin
+        resp_d[p] =
+            port_response(slot_req_q[resp_oldest_slot[p]].tag, slot_resp_q[resp_oldest_slot[p]]);
+      end
+      resp_send[p] = resp_load_slot[p] ? resp_oldest[p] : '0;
+      resp_release[p] = '0;
+      resp_release[p][resp_slot_q[p]] = resp_done[p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_resp
+    logic resp_clk;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        resp_valid_q[p] <= 1'b0;
+        resp_slot_q[p]  <= '0;
+      end else begin
+        resp_valid_q[p] <= resp_load_pipe[p] || resp_load_slot[p] || !resp_free[p];
+        if (resp_load_pipe[p]) begin
+          resp_slot_q[p] <= slot_s2_q;
+        end else if (resp_load_slot[p]) begin
+          resp_slot_q[p] <= resp_oldest_slot[p];
+        end
+      end
+    end
+
+    cpt_clock_gate u_resp_gate (
+        .clk      (clk),
+        .enable   (resp_load_pipe[p] || resp_load_slot[p]),
+        .gated_clk(resp_clk)
+    );
+
+    l1_resp_t resp_data_q;
+
+    always_ff @(posedge resp_clk) begin
+      resp_data_q <= resp_d[p];
+    end
+
+    assign resp_q[p] = resp_data_q;
+  end
+
+  assign l1_resp_valid = resp_valid_q;
+  assign l1_resp = resp_q;
+
+  // Walker hand-off, oldest miss first. Slots reach SLOT_MISS in age order, so
+  // the offered slot stays the oldest until the walker takes it.
+  assign walker_oldest = oldest_slot(slot_miss, slot_older_q);
+  assign walker_slot = slot_index(walker_oldest);
+  assign walker_xlate = slot_req_q[walker_slot].xlate;
+  assign walker_addr = slot_req_q[walker_slot].addr[PN_W-1:0];
+  assign lookup_walker_req_valid = |slot_miss;
+
+  always_comb begin
+    lookup_walker_req = '0;
+    lookup_walker_req.slot = walker_slot;
+    lookup_walker_req.xlate = walker_xlate;
+    if (walker_xlate == XLATE_G) begin
+      lookup_walker_req.page = walker_addr;
+    end else begin
+      lookup_walker_req.page = PN_W'(walker_addr[VPN_W-1:0]);
+    end
+  end
+
+  assign slot_to_walker = (lookup_walker_req_valid && walker_lookup_req_ready) ? walker_oldest : '0;
+  assign slot_answered = walker_lookup_ans_valid ? walker_lookup_ans_slots : '0;
+
+  // Slot state
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      logic at_s2;
+      at_s2 = valid_s2_q && slot_s2_q == SLOT_W'(i);
+      slot_state_d[i] = slot_state_q[i];
+      slot_resp_write[i] = 1'b0;
+      unique case (slot_state_q[i])
+        SLOT_FREE: begin
+          if (slot_alloc[i]) begin
+            slot_state_d[i] = SLOT_PIPE;
+          end
+        end
+        SLOT_PIPE: begin
+          if (at_s2 && miss_s2) begin
+            slot_state_d[i] = SLOT_MISS;
+          end else if (at_s2 && resp_load_pipe[slot_port_q[i]]) begin
+            slot_state_d[i] = SLOT_SEND;
+          end else if (at_s2) begin
+            slot_state_d[i] = SLOT_RESP;
+            slot_resp_write[i] = 1'b1;
+          end
+        end
+        SLOT_MISS: begin
+          if (slot_to_walker[i]) begin
+            slot_state_d[i] = SLOT_WALK;
+          end
+        end
+        SLOT_WALK: begin
+          if (slot_answered[i]) begin
+            slot_state_d[i] = SLOT_RESP;
+            slot_resp_write[i] = 1'b1;
+          end
+        end
+        SLOT_RESP: begin
+          if (resp_send[slot_port_q[i]][i]) begin
+            slot_state_d[i] = SLOT_SEND;
+          end
+        end
+        SLOT_SEND: begin
+          if (resp_release[slot_port_q[i]][i]) begin
+            slot_state_d[i] = SLOT_FREE;
+          end
+        end
+        default: begin
+          slot_state_d[i] = SLOT_FREE;
+        end
+      endcase
+      slot_resp_d[i] = slot_state_q[i] == SLOT_WALK ? walk_response(
+          walker_lookup_ans, slot_req_q[i].xlate, slot_req_q[i].check) : answer_data_s2;
+    end
+  end
+
+  // Age: a new slot is younger than every busy one
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_state_q <= {NUM_SLOTS{SLOT_FREE}};
+      slot_port_q  <= '0;
+      slot_older_q <= '0;
+    end else begin
+      slot_state_q <= slot_state_d;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (slot_alloc[i]) begin
+          slot_port_q[i]  <= port_s0;
+          slot_older_q[i] <= ~slot_free;
+        end else if (accept_s0) begin
+          slot_older_q[i][slot_s0] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
+    logic req_clk;
+    logic resp_clk;
+
+    cpt_clock_gate u_req_gate (
+        .clk      (clk),
+        .enable   (slot_alloc[i]),
+        .gated_clk(req_clk)
+    );
+
+    slot_req_t  request_q;
+    slot_resp_t answer_q;
+
+    always_ff @(posedge req_clk) begin
+      request_q <= slot_req_s0;
+    end
+
+    assign slot_req_q[i] = request_q;
+
+    cpt_clock_gate u_resp_gate (
+        .clk      (clk),
+        .enable   (slot_resp_write[i]),
+        .gated_clk(resp_clk)
+    );
+
+    always_ff @(posedge resp_clk) begin
+      answer_q <= slot_resp_d[i];
+    end
+
+    assign slot_resp_q[i] = answer_q;
+  end
+
+  // Shootdown status
+  assign lookup_sd_idle = pipeline_empty;
+
+endmodule

@@ -1,0 +1,250 @@
+// Lookup front end assertions
+
+// The lint tool counts rst_n in disable iff and in the reset check as a
+// synchronous use of an asynchronous reset, which is intended here.
+/* verilator lint_off SYNCASYNCNET */
+
+module cpt_lookup_checker
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     [NUM_PORTS-1:0] l1_req_valid,
+    input logic     [NUM_PORTS-1:0] l1_req_ready,
+    input l1_req_t  [NUM_PORTS-1:0] l1_req,
+    input logic     [NUM_PORTS-1:0] l1_resp_valid,
+    input logic     [NUM_PORTS-1:0] l1_resp_ready,
+    input l1_resp_t [NUM_PORTS-1:0] l1_resp,
+
+    input context_t ctx_q,
+    input context_t snapshot_q,
+    input logic     snapshot_valid_q,
+    input logic     lookup_snapshot_load,
+    input logic     walker_lookup_idle,
+    input logic     rwalk_lookup_idle,
+    input logic     ptlb_lookup_block,
+    input logic     sd_lookup_hold,
+
+    input logic valid_s1_q,
+    input logic valid_s2_q,
+    input logic lookup_tlb_valid_s1,
+
+    input logic                      lookup_walker_req_valid,
+    input logic                      walker_lookup_req_ready,
+    input walk_req_t                 lookup_walker_req,
+    input logic                      walker_lookup_ans_valid,
+    input logic      [NUM_SLOTS-1:0] walker_lookup_ans_slots,
+
+    input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
+    input logic [NUM_SLOTS-1:0] slot_alloc,
+    input logic [NUM_SLOTS-1:0] slot_port_q,
+    input logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q,
+    input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending
+);
+
+  // Failed assertions, read by the unit testbench before it declares a pass
+  int unsigned failures = 0;
+
+  function automatic void note_failure(input string name);
+    failures++;
+    $error("%m: %s failed", name);
+  endfunction
+
+  // Assertions start one edge after reset ends. An attempt whose antecedent was
+  // sampled in the last reset cycle would otherwise see the release edge, at
+  // which the design's flops were still held.
+  logic checking_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checking_q <= 1'b0;
+    end else begin
+      checking_q <= 1'b1;
+    end
+  end
+
+  // Slot state encodings of cpt_lookup
+  localparam logic [2:0] SLOT_FREE = 3'd0;
+  localparam logic [2:0] SLOT_PIPE = 3'd1;
+  localparam logic [2:0] SLOT_MISS = 3'd2;
+  localparam logic [2:0] SLOT_WALK = 3'd3;
+  localparam logic [2:0] SLOT_RESP = 3'd4;
+  localparam logic [2:0] SLOT_SEND = 3'd5;
+
+  logic [NUM_PORTS-1:0] accept;
+  logic [NUM_PORTS-1:0] resp_done;
+  logic [NUM_SLOTS-1:0] slot_busy;
+  logic [NUM_SLOTS-1:0] slot_miss;
+  logic [NUM_SLOTS-1:0] slot_walk;
+  logic [NUM_SLOTS-1:0] slot_pipe;
+  logic [NUM_SLOTS-1:0] slot_waiting;
+  logic [NUM_SLOTS-1:0] slot_send;
+  logic [TAG_W-1:0] accepted_tag;
+  logic [NUM_SLOTS-1:0] slot_in_resp_reg;
+  logic [NUM_SLOTS-1:0] owed_q;
+  logic [NUM_SLOTS-1:0][TAG_W-1:0] owed_tag_q;
+  logic [NUM_SLOTS-1:0] released;
+
+  assign accept = l1_req_valid & l1_req_ready;
+  assign resp_done = l1_resp_valid & l1_resp_ready;
+
+  always_comb begin
+    slot_in_resp_reg = '0;
+    released = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      slot_in_resp_reg[resp_slot_q[p]] |= l1_resp_valid[p];
+      released[resp_slot_q[p]] |= resp_done[p];
+    end
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      slot_busy[i] = slot_state_q[i] != SLOT_FREE;
+      slot_miss[i] = slot_state_q[i] == SLOT_MISS;
+      slot_pipe[i] = slot_state_q[i] == SLOT_PIPE;
+      slot_walk[i] = slot_state_q[i] == SLOT_WALK;
+      slot_waiting[i] = slot_state_q[i] == SLOT_RESP;
+      slot_send[i] = slot_state_q[i] == SLOT_SEND;
+    end
+  end
+
+  // Requests the front end owes a response, by slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+      owed_tag_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (slot_alloc[i]) begin
+          owed_q[i] <= 1'b1;
+          owed_tag_q[i] <= accepted_tag;
+        end else if (released[i]) begin
+          owed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign accepted_tag = accept[1] ? l1_req[1].tag : l1_req[0].tag;
+
+  // Outputs stay low in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      l1_req_ready == '0 && l1_resp_valid == '0 && !lookup_walker_req_valid &&
+      !lookup_tlb_valid_s1 && !lookup_snapshot_load)
+  else note_failure("a_reset_quiet");
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // L1 request handshake, as the front end expects it
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!checking_q)
+        l1_req_valid[p] && !l1_req_ready[p] |=> l1_req_valid[p] && $stable(
+        l1_req[p]
+    ))
+    else note_failure("a_req_stable");
+
+    // L1 response handshake
+    a_resp_stable :
+    assert property (@(posedge clk) disable iff (!checking_q)
+        l1_resp_valid[p] && !l1_resp_ready[p] |=> l1_resp_valid[p] && $stable(
+        l1_resp[p]
+    ))
+    else note_failure("a_resp_stable");
+
+    // The response register holds a sending slot of its own port
+    a_resp_slot :
+    assert property (@(posedge clk) disable iff (!checking_q)
+        l1_resp_valid[p] |->
+        slot_state_q[resp_slot_q[p]] == SLOT_SEND && slot_port_q[resp_slot_q[p]] == 1'(p))
+    else note_failure("a_resp_slot");
+
+    // One response per accepted request, with its tag
+    a_resp_owed :
+    assert property (@(posedge clk) disable iff (!checking_q)
+        resp_done[p] |-> owed_q[resp_slot_q[p]] && owed_tag_q[resp_slot_q[p]] == l1_resp[p].tag)
+    else note_failure("a_resp_owed");
+  end
+
+  // Acceptance
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(accept))
+  else note_failure("a_one_accept");
+
+  a_accept_open :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      |accept |-> !sd_lookup_hold && !ptlb_lookup_block && !(&slot_busy) && snapshot_valid_q &&
+      ctx_q == snapshot_q)
+  else note_failure("a_accept_open");
+
+  a_accept_pipe :
+  assert property (@(posedge clk) disable iff (!checking_q) |accept |=> valid_s1_q ##1 valid_s2_q)
+  else note_failure("a_accept_pipe");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(
+      slot_alloc
+  ) && (|slot_alloc) == (|accept) && (slot_alloc & owed_q) == '0)
+  else note_failure("a_alloc_free");
+
+  // Slot accounting
+  a_owed_busy :
+  assert property (@(posedge clk) disable iff (!checking_q) owed_q == slot_busy)
+  else note_failure("a_owed_busy");
+
+  a_send_in_register :
+  assert property (@(posedge clk) disable iff (!checking_q) slot_send == slot_in_resp_reg)
+  else note_failure("a_send_in_register");
+
+  a_resp_pending :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_sd_resp_pending == (slot_send | slot_waiting))
+  else note_failure("a_resp_pending");
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
+    a_state_legal :
+    assert property (@(posedge clk) disable iff (!checking_q) slot_state_q[i] <= SLOT_SEND)
+    else note_failure("a_state_legal");
+  end
+
+  a_pipe_slots :
+  assert property (@(posedge clk) disable iff (!checking_q) $countones(
+      slot_pipe
+  ) == 32'(valid_s1_q) + 32'(valid_s2_q))
+  else note_failure("a_pipe_slots");
+
+  // Walker handshake
+  a_walker_req_stable :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_walker_req_valid && !walker_lookup_req_ready |=>
+      lookup_walker_req_valid && $stable(
+      lookup_walker_req
+  ))
+  else note_failure("a_walker_req_stable");
+
+  a_walker_req_slot :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_walker_req_valid == (|slot_miss) &&
+      (!lookup_walker_req_valid || slot_miss[lookup_walker_req.slot]))
+  else note_failure("a_walker_req_slot");
+
+  a_walker_ans_slots :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      walker_lookup_ans_valid |->
+      walker_lookup_ans_slots != '0 && (walker_lookup_ans_slots & ~slot_walk) == '0)
+  else note_failure("a_walker_ans_slots");
+
+  // Snapshot
+  a_snapshot_quiet :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_snapshot_load |->
+      !(|slot_busy) && !valid_s1_q && !valid_s2_q && walker_lookup_idle && rwalk_lookup_idle)
+  else note_failure("a_snapshot_quiet");
+
+  a_snapshot_loaded :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == $past(
+      ctx_q
+  ))
+  else note_failure("a_snapshot_loaded");
+
+endmodule
+
+bind cpt_lookup cpt_lookup_checker u_lookup_checker (.*);

@@ -72,9 +72,9 @@ module tb_axi_memory
         next_latency = 0;
         pending[axi_arid] = 1;
         pending_addr[axi_arid] = longint'(axi_araddr);
-        pending_len[axi_arid] = axi_arlen;
+        pending_len[axi_arid] = 32'(axi_arlen);
         pending_beat[axi_arid] = 0;
-        pending_due[axi_arid] = cycle + latency;
+        pending_due[axi_arid] = cycle + 64'(latency);
         ar_log.push_back(longint'(axi_araddr));
         ar_count++;
       end

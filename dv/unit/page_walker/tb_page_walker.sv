@@ -543,7 +543,7 @@ module tb_page_walker;
   endtask
 
   // Page numbers used by the tests, one 512 GiB region per test group
-  function automatic logic [PN_W-1:0] page_in(input int region, input int unsigned low);
+  function automatic logic [PN_W-1:0] page_in(input int region, input logic [26:0] low);
     return {2'b00, 9'(region), 27'(low)};
   endfunction
 
@@ -553,9 +553,9 @@ module tb_page_walker;
     flags[FLAG_R] = kind != 3;
     flags[FLAG_W] = kind == 1;
     flags[FLAG_X] = kind >= 2;
-    flags[FLAG_U] = rand_below(2);
-    flags[FLAG_G] = rand_below(2);
-    flags[FLAG_D] = rand_below(2);
+    flags[FLAG_U] = rand_below(2) == 1;
+    flags[FLAG_G] = rand_below(2) == 1;
+    flags[FLAG_D] = rand_below(2) == 1;
     flags[FLAG_A] = accessed;
     return flags;
   endfunction
@@ -604,7 +604,7 @@ module tb_page_walker;
       for (int accessed = 0; accessed < 2; accessed++) begin
         logic [PN_W-1:0] page = random_page(1 + 2 * level + accessed);
         longint unsigned leaf_addr;
-        map_page(root_s, page[35:0], level, make_pte(random_ppn(level), leaf_flags(accessed)));
+        map_page(root_s, page[35:0], level, make_pte(random_ppn(level), leaf_flags(accessed != 0)));
         leaf_addr = pte_addr_at(root_s, page[35:0], level);
         watch_leaf_addr = leaf_addr;
         send(XLATE_S, page);
@@ -693,7 +693,7 @@ module tb_page_walker;
       u_memory.decerr = level[0];
       send(XLATE_S, page);
       wait_quiet();
-      check(u_memory.count_reads_at(pte_addr_at(root_s, page[35:0], 0)) == (level == 0),
+      check(u_memory.count_reads_at(pte_addr_at(root_s, page[35:0], 0)) == ((level == 0) ? 1 : 0),
             "walk stops at the error");
       error_word.delete(addr >> 3);
     end
@@ -1022,7 +1022,7 @@ module tb_page_walker;
     for (int i = 0; i < 12; i++) begin
       node = 64'h2_0000_0000 + 64 * i;
       for (int beat = 0; beat < 8; beat++) mem_write(node + 8 * beat, rand64());
-      if (i % 4 == 3) error_word[(node+8*(i%8))>>3] = 1;
+      if (i % 4 == 3) error_word[(node+64'(8*(i%8)))>>3] = 1;
       range_queue.push_back(node);
       send(XLATE_S, random_page(210 + i));
     end

@@ -327,7 +327,7 @@ module cpt_lookup
 
   assign port_accept = l1_req_valid & l1_req_ready;
   assign accept_s0 = |port_accept;
-  assign port_s0 = PORT_W'(port_accept[1]);
+  assign port_s0 = port_accept[1];
   assign request_s0 = l1_req[port_s0];
 
   always_ff @(posedge clk or negedge rst_n) begin

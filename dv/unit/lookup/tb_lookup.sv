@@ -466,6 +466,9 @@ module tb_lookup;
   int count_evict;
   int count_slots_full;
   int count_both_valid;
+  int count_context_wait;
+  result_e last_result[NUM_PORTS][8];
+  int directed_tag[NUM_PORTS];
 
   function automatic entry_t empty_entry();
     entry_t entry;
@@ -578,7 +581,7 @@ module tb_lookup;
     level.vsatp.asid = ASID_W'(rand32() % 4);
     level.hgatp.mode = g_mode == 1 ? 4'd9 : (g_mode == 2 ? 4'd8 : 4'd0);
     level.hgatp.vmid = VMID_W'(rand32() % 3);
-    level.range_root_s = '{enable: rand32() % 2, node: 50'(rand32())};
+    level.range_root_s = '{enable: 1'(rand32()), node: 50'(rand32())};
     return level;
   endfunction
 
@@ -699,6 +702,9 @@ module tb_lookup;
       end
       if (outstanding() == NUM_SLOTS) count_slots_full++;
       if (l1_req_valid == '1 && open && !blocked[0] && !blocked[1]) count_both_valid++;
+      if (snapshot_valid_model && ctx_prev != snapshot_model && outstanding() != 0) begin
+        count_context_wait++;
+      end
 
       load_expect = cycles_out_of_reset >= 1 &&
           !(snapshot_valid_model && ctx_prev == snapshot_model) && outstanding() == 0 &&
@@ -808,6 +814,7 @@ module tb_lookup;
           end
           if (entry.walk) count_walk_response++;
           count_response++;
+          last_result[p][l1_resp[p].tag] = l1_resp[p].result;
           if (entry.walk && entry.handed) slot_used[entry.slot] = 0;
           book[p][l1_resp[p].tag].valid = 0;
         end
@@ -1133,6 +1140,7 @@ module tb_lookup;
         tag = free_tag(p);
         if (tag >= 0 && directed_queue[p].size() > 0) begin
           drive_req[p] = directed_queue[p].pop_front();
+          directed_tag[p] = tag;
           drive_req[p].tag = TAG_W'(tag);
           drive_valid[p] = 1;
         end else if (tag >= 0 && chance(gen_rate[p])) begin
@@ -1289,6 +1297,10 @@ module tb_lookup;
     walker_hold = 0;
     wait_drained(500);
     if (last_join_size != 2) fail("load and store did not share one walk");
+    if (last_result[0][directed_tag[0]] != RESULT_OK) fail("load on the read-only page faulted");
+    if (last_result[1][directed_tag[1]] != RESULT_PAGE_FAULT) begin
+      fail("store that joined the load's walk did not fault");
+    end
     if (count_walk_response - responses_before != 2) fail("joined walk did not answer both");
   endtask
 
@@ -1440,6 +1452,10 @@ module tb_lookup;
     alloc_asid = '0;
     alloc_vmid = '0;
     sd_ctx_cmd = '0;
+    // Reset falls after time 0 so that every flop sees the edge, also when the
+    // simulator starts registers from random values
+    rst_n = 1'b1;
+    #1;
     rst_n = 1'b0;
     wait_cycles(4);
     // A request waits on a port from the first cycle out of reset
@@ -1453,8 +1469,8 @@ module tb_lookup;
     test_join_permissions();
     test_identity_and_faults();
     test_reset_first_cycle();
-    test_random(12, 0);
-    test_random(12, 1);
+    test_random(20, 0);
+    test_random(20, 1);
 
     $display("accepts %0d responses %0d range hits %0d page hits %0d hit faults %0d", count_accept,
              count_response, count_range_hit, count_page_hit, count_hit_fault);
@@ -1464,9 +1480,10 @@ module tb_lookup;
              count_join, count_late_response, count_load, count_reset, count_alloc, count_evict);
     $display("cycles with all slots busy %0d, with both ports contending %0d", count_slots_full,
              count_both_valid);
+    $display("cycles with a context change waiting for traffic %0d", count_context_wait);
     if (count_range_hit == 0 || count_page_hit == 0 || count_hit_fault == 0 ||
         count_gstage_to_walker == 0 || count_join == 0 || count_late_response == 0 ||
-        count_evict == 0 || count_both_valid == 0) begin
+        count_evict == 0 || count_both_valid == 0 || count_context_wait == 0) begin
       fail("a feature of the front end was never exercised");
     end
     if (outstanding() != 0) fail("requests left outstanding at the end");

@@ -1,0 +1,198 @@
+// Walk cache assertions
+
+// The lint tool counts rst_n in disable iff as a synchronous use of an
+// asynchronous reset, which is intended here.
+/* verilator lint_off SYNCASYNCNET */
+
+module cpt_walk_cache_checker
+  import cpt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
+    parameter int unsigned DATA_W  = PPN_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic               walker_wc_lookup_valid,
+    input logic [  CTX_W-1:0] walker_wc_lookup_ctx,
+    input logic [   PN_W-1:0] walker_wc_lookup_page,
+    input logic               wc_walker_hit,
+    input logic [LEVEL_W-1:0] wc_walker_hit_level,
+    input logic [ DATA_W-1:0] wc_walker_hit_data,
+
+    input logic               walker_wc_fill_valid,
+    input logic [  CTX_W-1:0] walker_wc_fill_ctx,
+    input logic [LEVEL_W-1:0] walker_wc_fill_level,
+    input logic [   PN_W-1:0] walker_wc_fill_page,
+
+    input logic               sd_wc_inv_valid,
+    input logic [NUM_CTX-1:0] sd_wc_inv_ctx,
+
+    input logic             ctx_evict_valid,
+    input logic [CTX_W-1:0] ctx_evict_idx,
+
+    input logic [ENTRIES-1:0] valid_q,
+    input logic [ENTRIES-1:0] fill_set,
+    input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PN_W+DATA_W-1:0] entry
+);
+
+  localparam int unsigned LEVEL_BITS = 9;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [LEVEL_W-1:0] level;
+    logic [PN_W-1:0]    page;
+    logic [DATA_W-1:0]  data;
+  } entry_t;
+
+  entry_t [ENTRIES-1:0] stored;
+
+  assign stored = entry;
+
+  function automatic logic same_prefix(input logic [PN_W-1:0] stored_page,
+                                       input logic [PN_W-1:0] page,
+                                       input logic [LEVEL_W-1:0] level);
+    for (int b = 0; b < PN_W; b++) begin
+      if (int'(b / LEVEL_BITS) >= int'(level) && stored_page[b] != page[b]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic same_step(input int unsigned first, input int unsigned second);
+    return (stored[first].ctx == stored[second].ctx) &&
+        (stored[first].level == stored[second].level) &&
+        same_prefix(stored[first].page, stored[second].page, stored[first].level);
+  endfunction
+
+  // Expected lookup result: the deepest valid match among the entries that
+  // this cycle's clears leave in place
+  logic               expect_hit;
+  logic [LEVEL_W-1:0] expect_level;
+  logic [ DATA_W-1:0] expect_data;
+
+  always_comb begin
+    expect_hit   = 1'b0;
+    expect_level = '0;
+    expect_data  = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      logic cleared;
+      logic in_place;
+      cleared = (sd_wc_inv_valid && sd_wc_inv_ctx[stored[i].ctx]) ||
+          (ctx_evict_valid && (stored[i].ctx == ctx_evict_idx));
+      in_place = walker_wc_lookup_valid && valid_q[i] && !cleared &&
+          (stored[i].ctx == walker_wc_lookup_ctx) &&
+          same_prefix(stored[i].page, walker_wc_lookup_page, stored[i].level);
+      if (in_place && (!expect_hit || (stored[i].level < expect_level))) begin
+        expect_hit   = 1'b1;
+        expect_level = stored[i].level;
+        expect_data  = stored[i].data;
+      end
+    end
+  end
+
+  // Contexts invalidated and lookup expected in the last cycle
+  logic [NUM_CTX-1:0] inv_ctx_q;
+  logic               lookup_valid_q;
+  logic               expect_hit_q;
+  logic [LEVEL_W-1:0] expect_level_q;
+  logic [ DATA_W-1:0] expect_data_q;
+  logic               result_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_ctx_q      <= '0;
+      lookup_valid_q <= 1'b0;
+      expect_hit_q   <= 1'b0;
+      expect_level_q <= '0;
+      expect_data_q  <= '0;
+    end else begin
+      inv_ctx_q      <= sd_wc_inv_valid ? sd_wc_inv_ctx : '0;
+      lookup_valid_q <= walker_wc_lookup_valid;
+      expect_hit_q   <= expect_hit;
+      expect_level_q <= expect_level;
+      expect_data_q  <= expect_data;
+    end
+  end
+
+  assign result_expected = (wc_walker_hit == expect_hit_q) &&
+      (!expect_hit_q || ((wc_walker_hit_level == expect_level_q) &&
+                         (wc_walker_hit_data == expect_data_q)));
+
+  // Lookup result
+  a_hit_deepest :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> result_expected)
+  else $fatal(1, "hit is not the deepest match");
+
+  a_hit_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) wc_walker_hit |-> lookup_valid_q)
+  else $fatal(1, "hit without a lookup");
+
+  // Fill
+  logic fill_drop;
+
+  assign fill_drop = sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx];
+
+  a_fill_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set))
+  else $fatal(1, "fill writes more than one entry");
+
+  a_fill_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_set != '0) == (walker_wc_fill_valid && !fill_drop))
+  else $fatal(1, "fill written or dropped wrongly");
+
+  // A valid entry is replaced only when it holds the same step or none is free
+  logic [ENTRIES-1:0] fill_same;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      fill_same[i] = valid_q[i] && (stored[i].ctx == walker_wc_fill_ctx) &&
+          (stored[i].level == walker_wc_fill_level) &&
+          same_prefix(stored[i].page, walker_wc_fill_page, walker_wc_fill_level);
+    end
+  end
+
+  a_fill_free_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_set & valid_q) != '0 |-> (&valid_q) || ((fill_set & fill_same) != '0))
+  else $fatal(1, "valid entry replaced while one is free");
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    a_fill_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) fill_set[i] |=> valid_q[i])
+    else $fatal(1, "filled entry not valid");
+
+    a_fill_overwrites :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (fill_set != '0) && fill_same[i] |-> fill_set[i])
+    else $fatal(1, "fill misses the entry holding its step");
+
+    // Invalidated contexts leave nothing behind
+    a_inv_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) !(valid_q[i] && inv_ctx_q[stored[i].ctx]))
+    else $fatal(1, "invalidated context still cached");
+
+    a_evict_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ctx_evict_valid && valid_q[i] && (stored[i].ctx == ctx_evict_idx) && !fill_set[i]
+        |=> !valid_q[i])
+    else $fatal(1, "evicted context still cached");
+
+    // No two valid entries hold the same step
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
+      logic duplicate;
+
+      assign duplicate = valid_q[i] && valid_q[j] && same_step(i, j);
+
+      a_unique :
+      assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+      else $fatal(1, "two entries hold one step");
+    end
+  end
+
+endmodule
+
+bind cpt_walk_cache cpt_walk_cache_checker #(
+    .ENTRIES(ENTRIES),
+    .DATA_W (DATA_W)
+) u_walk_cache_checker (.*);

@@ -1,0 +1,283 @@
+// Walk cache
+//
+// A small fully associative cache of page-walk steps, kept in flops. An entry
+// holds a context index, a level and the page-number bits from 9*level upward,
+// with the payload the walker stored for that step, and a lookup returns the
+// deepest matching level one cycle later. A fill overwrites the entry with the same context, level and
+// prefix, otherwise it takes a free entry or the tree-PLRU victim. Shootdowns
+// and context evictions clear entries by context index in one cycle.
+
+module cpt_walk_cache
+  import cpt_pkg::*;
+#(
+    parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
+    parameter int unsigned DATA_W  = PPN_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup
+    input  logic               walker_wc_lookup_valid,
+    input  logic [  CTX_W-1:0] walker_wc_lookup_ctx,
+    input  logic [   PN_W-1:0] walker_wc_lookup_page,
+    output logic               wc_walker_hit,
+    output logic [LEVEL_W-1:0] wc_walker_hit_level,
+    output logic [ DATA_W-1:0] wc_walker_hit_data,
+
+    // Fill
+    input logic               walker_wc_fill_valid,
+    input logic [  CTX_W-1:0] walker_wc_fill_ctx,
+    input logic [LEVEL_W-1:0] walker_wc_fill_level,
+    input logic [   PN_W-1:0] walker_wc_fill_page,
+    input logic [ DATA_W-1:0] walker_wc_fill_data,
+
+    // Invalidation by context
+    input logic               sd_wc_inv_valid,
+    input logic [NUM_CTX-1:0] sd_wc_inv_ctx,
+
+    // Context eviction
+    input logic             ctx_evict_valid,
+    input logic [CTX_W-1:0] ctx_evict_idx
+);
+
+  localparam int unsigned INDEX_W = $clog2(ENTRIES);
+  localparam int unsigned LEVEL_BITS = 9;
+
+  if (ENTRIES != (1 << INDEX_W) || ENTRIES < 2) begin : g_entries_check
+    $error("cpt_walk_cache: ENTRIES must be a power of two, at least 2");
+  end
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [LEVEL_W-1:0] level;
+    logic [PN_W-1:0]    page;
+    logic [DATA_W-1:0]  data;
+  } entry_t;
+
+  typedef struct packed {
+    logic [INDEX_W-1:0] index;
+    logic [LEVEL_W-1:0] level;
+    logic [DATA_W-1:0]  data;
+  } hit_pick_t;
+
+  // Page-number bits that take part in the compare of a level
+  function automatic logic [PN_W-1:0] prefix_mask(input logic [LEVEL_W-1:0] level);
+    logic [PN_W-1:0] mask;
+    for (int b = 0; b < PN_W; b++) begin
+      mask[b] = (b / LEVEL_BITS) >= int'(level);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic prefix_equal(input logic [PN_W-1:0] stored, input logic [PN_W-1:0] page,
+                                        input logic [LEVEL_W-1:0] level);
+    return ((stored ^ page) & prefix_mask(level)) == '0;
+  endfunction
+
+  // Lowest set bit as a one-hot vector, by a prefix OR of log depth
+  function automatic logic [ENTRIES-1:0] lowest_one(input logic [ENTRIES-1:0] bits);
+    logic [ENTRIES-1:0] below;
+    below = bits << 1;
+    for (int shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] encode(input logic [ENTRIES-1:0] one_hot);
+    logic [INDEX_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      index = index | (INDEX_W'(i) & {INDEX_W{one_hot[i]}});
+    end
+    return index;
+  endfunction
+
+  // Entries
+  logic   [ENTRIES-1:0] valid_q;
+  entry_t [ENTRIES-1:0] entry;
+  logic   [ENTRIES-1:0] fill_set;
+  entry_t               fill_entry;
+
+  assign fill_entry.ctx   = walker_wc_fill_ctx;
+  assign fill_entry.level = walker_wc_fill_level;
+  assign fill_entry.page  = walker_wc_fill_page;
+  assign fill_entry.data  = walker_wc_fill_data;
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
+    logic   entry_clk;
+    entry_t entry_q;
+
+    cpt_clock_gate u_entry_gate (
+        .clk      (clk),
+        .enable   (fill_set[i]),
+        .gated_clk(entry_clk)
+    );
+
+    always_ff @(posedge entry_clk) begin
+      entry_q <= fill_entry;
+    end
+
+    assign entry[i] = entry_q;
+  end
+
+  // Clears by context
+  logic [ENTRIES-1:0] inv_hit;
+  logic [ENTRIES-1:0] evict_hit;
+  logic [ENTRIES-1:0] clear_hit;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      inv_hit[i]   = sd_wc_inv_valid && sd_wc_inv_ctx[entry[i].ctx];
+      evict_hit[i] = ctx_evict_valid && (entry[i].ctx == ctx_evict_idx);
+    end
+  end
+
+  assign clear_hit = inv_hit | evict_hit;
+
+  // Lookup compare. Entries cleared in this cycle are left out, so the walker
+  // never starts from a step that a shootdown in the same cycle removed.
+  logic [ENTRIES-1:0] lookup_match;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_match[i] = walker_wc_lookup_valid && valid_q[i] && !clear_hit[i] &&
+          (entry[i].ctx == walker_wc_lookup_ctx) &&
+          prefix_equal(entry[i].page, walker_wc_lookup_page, entry[i].level);
+    end
+  end
+
+  // Deepest level
+  logic      [ LEVELS-1:0] level_any;
+  logic      [ LEVELS-1:0] level_deepest;
+  logic      [ENTRIES-1:0] lookup_select;
+  logic                    lookup_hit;
+  hit_pick_t               lookup_pick;
+
+  always_comb begin
+    level_any = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      level_any[entry[i].level] = level_any[entry[i].level] | lookup_match[i];
+    end
+  end
+
+  always_comb begin
+    logic deeper_found;
+    deeper_found = 1'b0;
+    for (int l = 0; l < LEVELS; l++) begin
+      level_deepest[l] = level_any[l] && !deeper_found;
+      deeper_found = deeper_found | level_any[l];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_select[i] = lookup_match[i] && level_deepest[entry[i].level];
+    end
+  end
+
+  // One entry per level can match, so the select is one-hot
+  always_comb begin
+    lookup_pick = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_pick.data = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
+    end
+    lookup_pick.index = encode(lookup_select);
+    lookup_pick.level = '0;
+    for (int l = 0; l < LEVELS; l++) begin
+      lookup_pick.level = lookup_pick.level | (LEVEL_W'(l) & {LEVEL_W{level_deepest[l]}});
+    end
+  end
+
+  assign lookup_hit = |lookup_match;
+
+  // Result register
+  logic      hit_q;
+  logic      hit_pick_clk;
+  hit_pick_t hit_pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q <= 1'b0;
+    end else begin
+      hit_q <= lookup_hit;
+    end
+  end
+
+  cpt_clock_gate u_hit_pick_gate (
+      .clk      (clk),
+      .enable   (walker_wc_lookup_valid),
+      .gated_clk(hit_pick_clk)
+  );
+
+  always_ff @(posedge hit_pick_clk) begin
+    hit_pick_q <= lookup_pick;
+  end
+
+  assign wc_walker_hit       = hit_q;
+  assign wc_walker_hit_level = hit_pick_q.level;
+  assign wc_walker_hit_data  = hit_pick_q.data;
+
+  // Fill placement. A fill for a context that is being invalidated is dropped,
+  // because its walk may have read tables that the shootdown covers.
+  logic               fill_drop;
+  logic               fill_accept;
+  logic [ENTRIES-1:0] fill_same;
+  logic [ENTRIES-1:0] fill_target;
+  logic [INDEX_W-1:0] fill_index;
+  logic [INDEX_W-1:0] plru_victim;
+
+  assign fill_drop   = sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx];
+  assign fill_accept = walker_wc_fill_valid && !fill_drop;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      fill_same[i] = valid_q[i] && (entry[i].ctx == walker_wc_fill_ctx) &&
+          (entry[i].level == walker_wc_fill_level) &&
+          prefix_equal(entry[i].page, walker_wc_fill_page, walker_wc_fill_level);
+    end
+  end
+
+  always_comb begin
+    if (|fill_same) begin
+      fill_target = fill_same;
+    end else if (!(&valid_q)) begin
+      fill_target = lowest_one(~valid_q);
+    end else begin
+      fill_target = ENTRIES'(1) << plru_victim;
+    end
+  end
+
+  assign fill_index = encode(fill_target);
+  assign fill_set   = fill_accept ? fill_target : '0;
+
+  // Replacement. A hit touches the tree from the result register, which keeps
+  // the tree update off the compare path. A fill in that same cycle has chosen
+  // its victim before the touch.
+  cpt_plru_tree #(
+      .ENTRIES(ENTRIES),
+      .INDEX_W(INDEX_W)
+  ) u_plru (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hit_valid   (hit_q),
+      .hit_index   (hit_pick_q.index),
+      .fill_valid  (fill_accept),
+      .fill_index  (fill_index),
+      .victim_index(plru_victim)
+  );
+
+  // Valid bits. A fill wins over an eviction of its own context index.
+  logic [ENTRIES-1:0] valid_d;
+
+  assign valid_d = fill_set | (valid_q & ~clear_hit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+    end
+  end
+
+endmodule

@@ -58,18 +58,21 @@ module cpt_context_table
   endfunction
 
   logic [NUM_CTX-1:0] entry_valid_q;
-  logic [NUM_CTX-1:0] entry_valid_d;
   ctx_key_t [NUM_CTX-1:0] entry_q;
-  ctx_key_t [NUM_CTX-1:0] entry_d;
   ctx_key_t [NUM_CURRENT-1:0] current_key;
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match;
+  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_vm_match;
   logic [NUM_CTX-1:0] current_any;
   ctx_key_t alloc_key;
   logic [NUM_CTX-1:0] alloc_match;
+  logic [NUM_CURRENT-1:0] alloc_current;
+  logic [NUM_CURRENT-1:0] alloc_current_vm;
   logic [NUM_CTX-1:0] invalid_pick;
+  logic [2*NUM_CTX-1:0] rotated;
   logic [NUM_CTX-1:0] rotate_pick;
-  logic [NUM_CTX-1:0] victim;
+  logic [CTX_W-1:0] rotate_idx;
   logic [CTX_W-1:0] victim_idx;
+  logic [NUM_CTX-1:0] victim;
   logic [CTX_W-1:0] rr_next_q;
   logic alloc_write;
   logic [NUM_CTX-1:0] entry_write;
@@ -86,7 +89,9 @@ module cpt_context_table
     };
     for (int v = 0; v < NUM_CURRENT; v++) begin
       for (int i = 0; i < NUM_CTX; i++) begin
-        current_match[v][i] = entry_valid_q[i] && entry_q[i] == current_key[v];
+        current_vm_match[v][i] = entry_valid_q[i] && entry_q[i].virt == current_key[v].virt &&
+            entry_q[i].vmid == current_key[v].vmid;
+        current_match[v][i] = current_vm_match[v][i] && entry_q[i].asid == current_key[v].asid;
       end
     end
     current_any = current_match[0] | current_match[1];
@@ -99,9 +104,15 @@ module cpt_context_table
     for (int i = 0; i < NUM_CTX; i++) begin
       alloc_match[i] = entry_valid_q[i] && entry_q[i] == alloc_key;
     end
+    for (int v = 0; v < NUM_CURRENT; v++) begin
+      alloc_current_vm[v] = alloc_key.virt == current_key[v].virt &&
+          alloc_key.vmid == current_key[v].vmid;
+      alloc_current[v] = alloc_current_vm[v] && alloc_key.asid == current_key[v].asid;
+    end
   end
 
-  // Victim: lowest invalid entry, else the next non-current one from rr_next_q
+  // Victim: lowest invalid entry, else the first non-current one from rr_next_q
+  // on. At most two entries are current, so one is always left.
   always_comb begin
     invalid_pick = '0;
     for (int i = NUM_CTX - 1; i >= 0; i--) begin
@@ -110,19 +121,20 @@ module cpt_context_table
         invalid_pick[i] = 1'b1;
       end
     end
+    rotated = {~current_any, ~current_any} >> rr_next_q;
     rotate_pick = '0;
     for (int k = NUM_CTX - 1; k >= 0; k--) begin
-      logic [CTX_W-1:0] index;
-      index = rr_next_q + CTX_W'(k);
-      if (!current_any[index]) begin
+      if (rotated[k]) begin
         rotate_pick = '0;
-        rotate_pick[index] = 1'b1;
+        rotate_pick[k] = 1'b1;
       end
     end
-    victim = (|invalid_pick) ? invalid_pick : rotate_pick;
+    rotate_idx = rr_next_q + ctx_index(rotate_pick);
+    victim_idx = (|invalid_pick) ? ctx_index(invalid_pick) : rotate_idx;
+    victim = '0;
+    victim[victim_idx] = 1'b1;
   end
 
-  assign victim_idx = ctx_index(victim);
   assign alloc_write = alloc_valid && !(|alloc_match);
   assign entry_write = alloc_write ? victim : '0;
 
@@ -130,19 +142,12 @@ module cpt_context_table
   assign ctx_evict_valid = alloc_write && (|(victim & entry_valid_q));
   assign ctx_evict_idx = victim_idx;
 
-  always_comb begin
-    for (int i = 0; i < NUM_CTX; i++) begin
-      entry_valid_d[i] = entry_valid_q[i] || entry_write[i];
-      entry_d[i] = entry_write[i] ? alloc_key : entry_q[i];
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
       rr_next_q <= '0;
     end else begin
-      entry_valid_q <= entry_valid_d;
+      entry_valid_q <= entry_valid_q | entry_write;
       if (ctx_evict_valid) begin
         rr_next_q <= victim_idx + 1'b1;
       end
@@ -167,9 +172,10 @@ module cpt_context_table
     assign entry_q[i] = key_q;
   end
 
-  // Current indices, from the table as it will be after this cycle's write.
-  // The snapshot register changes at the end of a load cycle, so we recompute
-  // in the cycle after the load.
+  // Current indices, from the table as it will be after this cycle's write, so
+  // a written entry is compared through the allocation key. The snapshot
+  // register changes at the end of a load cycle, so we recompute in the cycle
+  // after the load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_done_q <= 1'b0;
@@ -189,9 +195,8 @@ module cpt_context_table
       for (int v = 0; v < NUM_CURRENT; v++) begin
         logic [NUM_CTX-1:0] next_match;
         for (int i = 0; i < NUM_CTX; i++) begin
-          next_match[i] = entry_valid_d[i] && entry_d[i] == current_key[v];
-          ctx_cur_vm_mask[v][i] <= entry_valid_d[i] && entry_d[i].virt == current_key[v].virt &&
-              entry_d[i].vmid == current_key[v].vmid;
+          next_match[i] = entry_write[i] ? alloc_current[v] : current_match[v][i];
+          ctx_cur_vm_mask[v][i] <= entry_write[i] ? alloc_current_vm[v] : current_vm_match[v][i];
         end
         ctx_cur_valid[v] <= |next_match;
         ctx_cur_idx[v]   <= ctx_index(next_match);

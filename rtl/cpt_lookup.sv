@@ -219,7 +219,9 @@ module cpt_lookup
   logic [SLOT_W-1:0] slot_s2_q;
   logic [PORT_W-1:0] port_s2_q;
   result_e early_result_s2_q;
-  slot_req_t request_s2;
+  xlate_e xlate_s2;
+  logic [PPN_W-1:0] addr_s2;
+  l1_req_t check_s2;
   hit_t hit_data_s2;
   logic hit_s2;
   result_e hit_result_s2;
@@ -230,14 +232,12 @@ module cpt_lookup
   // Response registers
   logic [NUM_PORTS-1:0] resp_valid_q;
   logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q;
-  l1_resp_t [NUM_PORTS-1:0] resp_q;
   logic [NUM_PORTS-1:0] resp_free;
   logic [NUM_PORTS-1:0] resp_done;
   logic [NUM_PORTS-1:0] resp_load_pipe;
   logic [NUM_PORTS-1:0] resp_load_slot;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_oldest;
   logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_oldest_slot;
-  l1_resp_t [NUM_PORTS-1:0] resp_d;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_send;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_release;
 
@@ -458,8 +458,10 @@ module cpt_lookup
     end
   end
 
-  assign request_s2 = slot_req_q[slot_s2_q];
-  assign hit_s2 = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
+  assign xlate_s2 = slot_req_q[slot_s2_q].xlate;
+  assign addr_s2  = slot_req_q[slot_s2_q].addr;
+  assign check_s2 = permission_request(slot_req_q[slot_s2_q].check);
+  assign hit_s2   = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
 
   // Range hits first, reported as 4 KiB
   always_comb begin
@@ -472,13 +474,7 @@ module cpt_lookup
   end
 
   assign hit_result_s2 = check_result(
-      request_s2.xlate,
-      RESULT_OK,
-      RESULT_OK,
-      hit_data_s2.perm_s1,
-      hit_data_s2.perm_g,
-      permission_request(
-          request_s2.check)
+      xlate_s2, RESULT_OK, RESULT_OK, hit_data_s2.perm_s1, hit_data_s2.perm_g, check_s2
   );
 
   // A G-stage denial on a hit needs the GPA, which only the walker has
@@ -498,14 +494,16 @@ module cpt_lookup
     end else begin
       answer_data_s2.result = early_result_s2_q;
       if (early_result_s2_q == RESULT_OK) begin
-        answer_data_s2.ppn = request_s2.addr;
+        answer_data_s2.ppn = addr_s2;
       end else if (early_result_s2_q == RESULT_GUEST_PAGE_FAULT) begin
-        answer_data_s2.ppn = PPN_W'(request_s2.addr[PN_W-1:0]);
+        answer_data_s2.ppn = PPN_W'(addr_s2[PN_W-1:0]);
       end
     end
   end
 
-  // Response registers: the pipeline goes first, then the oldest waiting slot
+  // Response ports. A port's register names the slot whose answer it shows, and
+  // the answer itself stays in the slot. The pipeline goes first, then the
+  // oldest waiting slot.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       resp_free[p] = !resp_valid_q[p] || l1_resp_ready[p];
@@ -515,12 +513,6 @@ module cpt_lookup
       resp_load_pipe[p] = answer_s2 && port_s2_q == PORT_W'(p) && resp_free[p];
       resp_load_slot[p] = !(answer_s2 && port_s2_q == PORT_W'(p)) && resp_free[p] &&
           (|resp_oldest[p]);
-      if (resp_load_pipe[p]) begin
-        resp_d[p] = port_response(request_s2.tag, answer_data_s2);
-      end else begin
-        resp_d[p] =
-            port_response(slot_req_q[resp_oldest_slot[p]].tag, slot_resp_q[resp_oldest_slot[p]]);
-      end
       resp_send[p] = resp_load_slot[p] ? resp_oldest[p] : '0;
       resp_release[p] = '0;
       resp_release[p][resp_slot_q[p]] = resp_done[p];
@@ -528,8 +520,6 @@ module cpt_lookup
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_resp
-    logic resp_clk;
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         resp_valid_q[p] <= 1'b0;
@@ -544,23 +534,10 @@ module cpt_lookup
       end
     end
 
-    cpt_clock_gate u_resp_gate (
-        .clk      (clk),
-        .enable   (resp_load_pipe[p] || resp_load_slot[p]),
-        .gated_clk(resp_clk)
-    );
-
-    l1_resp_t resp_data_q;
-
-    always_ff @(posedge resp_clk) begin
-      resp_data_q <= resp_d[p];
-    end
-
-    assign resp_q[p] = resp_data_q;
+    assign l1_resp[p] = port_response(slot_req_q[resp_slot_q[p]].tag, slot_resp_q[resp_slot_q[p]]);
   end
 
   assign l1_resp_valid = resp_valid_q;
-  assign l1_resp = resp_q;
 
   // Walker hand-off, oldest miss first. Slots reach SLOT_MISS in age order, so
   // the offered slot stays the oldest until the walker takes it.
@@ -600,10 +577,8 @@ module cpt_lookup
         SLOT_PIPE: begin
           if (at_s2 && miss_s2) begin
             slot_state_d[i] = SLOT_MISS;
-          end else if (at_s2 && resp_load_pipe[slot_port_q[i]]) begin
-            slot_state_d[i] = SLOT_SEND;
           end else if (at_s2) begin
-            slot_state_d[i] = SLOT_RESP;
+            slot_state_d[i] = resp_load_pipe[slot_port_q[i]] ? SLOT_SEND : SLOT_RESP;
             slot_resp_write[i] = 1'b1;
           end
         end

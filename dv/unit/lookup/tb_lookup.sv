@@ -467,6 +467,9 @@ module tb_lookup;
   int count_slots_full;
   int count_both_valid;
   int count_context_wait;
+  int count_out_of_order;
+  int count_held;
+  int count_first_cycle_request;
   result_e last_result[NUM_PORTS][8];
   int directed_tag[NUM_PORTS];
 
@@ -705,6 +708,8 @@ module tb_lookup;
       if (snapshot_valid_model && ctx_prev != snapshot_model && outstanding() != 0) begin
         count_context_wait++;
       end
+      if (l1_req_valid != '0 && (sd_lookup_hold || ptlb_lookup_block)) count_held++;
+      if (cycles_out_of_reset == 0 && l1_req_valid != '0) count_first_cycle_request++;
 
       load_expect = cycles_out_of_reset >= 1 &&
           !(snapshot_valid_model && ctx_prev == snapshot_model) && outstanding() == 0 &&
@@ -813,6 +818,12 @@ module tb_lookup;
                  ));
           end
           if (entry.walk) count_walk_response++;
+          for (int t = 0; t < 8; t++) begin
+            if (book[p][t].valid && book[p][t].accepted < entry.accepted) begin
+              count_out_of_order++;
+              break;
+            end
+          end
           count_response++;
           last_result[p][l1_resp[p].tag] = l1_resp[p].result;
           if (entry.walk && entry.handed) slot_used[entry.slot] = 0;
@@ -1481,9 +1492,12 @@ module tb_lookup;
     $display("cycles with all slots busy %0d, with both ports contending %0d", count_slots_full,
              count_both_valid);
     $display("cycles with a context change waiting for traffic %0d", count_context_wait);
+    $display("responses out of order %0d, cycles held %0d, requests in the first cycle %0d",
+             count_out_of_order, count_held, count_first_cycle_request);
     if (count_range_hit == 0 || count_page_hit == 0 || count_hit_fault == 0 ||
         count_gstage_to_walker == 0 || count_join == 0 || count_late_response == 0 ||
-        count_evict == 0 || count_both_valid == 0 || count_context_wait == 0) begin
+        count_evict == 0 || count_both_valid == 0 || count_context_wait == 0 ||
+        count_out_of_order == 0 || count_held == 0 || count_first_cycle_request == 0) begin
       fail("a feature of the front end was never exercised");
     end
     if (outstanding() != 0) fail("requests left outstanding at the end");

@@ -176,13 +176,10 @@ module cpt_page_tlb
   // Victim: first invalid candidate, otherwise the LFSR
   logic [   LFSR_W-1:0] lfsr_q;
   logic [PTLB_WAYS-1:0] fill_candidate_valid;
+  logic [PTLB_WAYS-1:0] read_valid;
   logic [    WAY_W-1:0] fill_victim;
 
-  always_comb begin
-    for (int unsigned w = 0; w < PTLB_WAYS; w++) begin
-      fill_candidate_valid[w] = valid_q[w][way_set(w, walker_ptlb_fill.page)];
-    end
-  end
+  assign fill_candidate_valid = read_valid;
 
   always_comb begin
     fill_victim = lfsr_q[WAY_W-1:0];
@@ -238,12 +235,12 @@ module cpt_page_tlb
   logic [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lookup_read = lookup_tlb_valid_s1 && !inv_read && !fill_sram;
+  assign lookup_read = lookup_tlb_valid_s1 && !inv_read && !fill_slot_q;
 
   always_comb begin
     if (inv_read) begin
       read_page = inv_read_page;
-    end else if (fill_sram) begin
+    end else if (fill_slot_q) begin
       read_page = walker_ptlb_fill.page;
     end else begin
       read_page = lookup_tlb_key_s1.page;
@@ -275,13 +272,17 @@ module cpt_page_tlb
   logic                         lookup_valid_s2_q;
   logic                         dedup_valid_q;
   logic         [PTLB_WAYS-1:0] dedup_ways_q;
+  logic         [PTLB_WAYS-1:0] row_valid_q;
+  logic         [PTLB_WAYS-1:0] row_valid_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_s2_q <= 1'b0;
       dedup_valid_q <= 1'b0;
       dedup_ways_q <= '0;
+      row_valid_q <= '0;
     end else begin
+      row_valid_q <= row_valid_d;
       lookup_valid_s2_q <= lookup_read;
       dedup_valid_q <= fill_sram && !fill_large;
       dedup_ways_q <= ~(PTLB_WAYS'(1) << fill_victim);
@@ -290,7 +291,7 @@ module cpt_page_tlb
 
   always_ff @(posedge clk) begin
     compare_key_q.page <= read_page;
-    if (fill_sram) begin
+    if (fill_slot_q) begin
       compare_key_q.stage <= walker_ptlb_fill.stage;
       compare_key_q.asid <= walker_ptlb_fill.asid;
       compare_key_q.vmid <= walker_ptlb_fill.vmid;
@@ -320,7 +321,7 @@ module cpt_page_tlb
 
     assign way_entry[w] = ptlb_entry_t'(ram_rdata[w][ENTRY_W-1:0]);
     assign row_set[w] = way_set(w, compare_key_q.page);
-    assign row_valid[w] = valid_q[w][row_set[w]];
+    assign row_valid[w] = row_valid_q[w];
     assign way_entry_page[w] = way_page(w, row_set[w], way_entry[w].tag);
     assign key_tag = way_tag(w, compare_key_q.page);
     assign way_mega[w] = (w == LARGE_WAY) && (way_entry[w].size == SIZE_2M);
@@ -390,16 +391,29 @@ module cpt_page_tlb
   assign ptlb_lookup_hit_s2 = lookup_valid_s2_q && (giga_hit_s2 || (|way_hit));
   assign ptlb_lookup_hit_data_s2 = giga_hit_s2 ? giga_hit_data_s2 : sram_hit_data;
 
-  // Valid bits. Dedup and invalidation clears never meet, and a fill never
-  // writes while an invalidation compares.
-  for (genvar w = 0; w < PTLB_WAYS; w++) begin : g_valid
-    logic                  set_en;
-    logic [PTLB_SET_W-1:0] set_row;
-    logic                  clear_en;
+  // Valid bits. Each way has one write port: a fill sets its victim in the
+  // slot cycle, and dedup and invalidation clears come in later cycles, never
+  // together. The row read in stage 1 takes this cycle's write into account,
+  // so stage 2 sees the bit as it stands at the end of stage 1.
+  logic [PTLB_WAYS-1:0]                 write_en;
+  logic [PTLB_WAYS-1:0][PTLB_SET_W-1:0] write_row;
+  logic [PTLB_WAYS-1:0]                 write_value;
 
-    assign set_en   = ram_we[w];
-    assign set_row  = ram_addr[w];
-    assign clear_en = dedup_clear[w] || inv_clear[w];
+  for (genvar w = 0; w < PTLB_WAYS; w++) begin : g_valid
+    assign write_en[w] = ram_we[w] || dedup_clear[w] || inv_clear[w];
+    assign write_row[w] = ram_we[w] ? ram_addr[w] : row_set[w];
+    assign write_value[w] = ram_we[w];
+    assign read_valid[w] = valid_q[w][ram_addr[w]];
+
+    always_comb begin
+      if (inv_clear_all) begin
+        row_valid_d[w] = 1'b0;
+      end else if (write_en[w] && (write_row[w] == ram_addr[w])) begin
+        row_valid_d[w] = write_value[w];
+      end else begin
+        row_valid_d[w] = read_valid[w];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -408,10 +422,8 @@ module cpt_page_tlb
         for (int unsigned s = 0; s < PTLB_SETS; s++) begin
           if (inv_clear_all) begin
             valid_q[w][s] <= 1'b0;
-          end else if (set_en && (set_row == PTLB_SET_W'(s))) begin
-            valid_q[w][s] <= 1'b1;
-          end else if (clear_en && (row_set[w] == PTLB_SET_W'(s))) begin
-            valid_q[w][s] <= 1'b0;
+          end else if (write_en[w] && (write_row[w] == PTLB_SET_W'(s))) begin
+            valid_q[w][s] <= write_value[w];
           end
         end
       end

@@ -173,7 +173,8 @@ module cpt_page_tlb
   assign ptlb_ctx_alloc_asid = walker_ptlb_fill.asid;
   assign ptlb_ctx_alloc_vmid = walker_ptlb_fill.vmid;
 
-  // Victim: first invalid candidate, otherwise the LFSR
+  // Victim: first invalid candidate, otherwise lfsr_q[1:0]. The LFSR steps on
+  // every 4 KiB fill.
   logic [   LFSR_W-1:0] lfsr_q;
   logic [PTLB_WAYS-1:0] fill_candidate_valid;
   logic [PTLB_WAYS-1:0] read_valid;

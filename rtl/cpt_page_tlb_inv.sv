@@ -6,6 +6,8 @@
 // clearing a row in the cycle after its read. The 1 GiB array is matched in
 // the first cycle of every command. We hold the front end from the cycle
 // before the handshake to the last read, so the SRAM is ours throughout.
+// Done follows the handshake by 2 cycles for CLEAR, by the page count plus 2
+// for PROBE and by 258 for SCAN.
 
 module cpt_page_tlb_inv
   import cpt_pkg::*;

@@ -265,7 +265,7 @@ module tb_page_tlb;
     return h;
   endfunction
 
-  // Every answer the contract allows: 1 GiB hits first, then any SRAM hit
+  // Every allowed answer: the 1 GiB hits if any, otherwise any SRAM hit
   function automatic void model_lookup(lookup_key_t key, logic [1:0] cur_valid,
                                        logic [1:0][CTX_W-1:0] cur_idx,
                                        logic [1:0][NUM_CTX-1:0] cur_vm_mask, ref hit_t answers[$]);
@@ -704,7 +704,7 @@ module tb_page_tlb;
     f.page = page;
     f.size = size;
     f.leaf_size = leaf;
-    f.ppn = {$urandom, $urandom};
+    f.ppn = PPN_W'({$urandom, $urandom});
     f.perm_s1 = (stage == STAGE_G) ? '0 : random_perm(is_global);
     f.perm_g = (stage == STAGE_S || stage == STAGE_VS) ? '0 : random_perm(1'b0);
     return f;

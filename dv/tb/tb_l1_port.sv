@@ -48,6 +48,8 @@ module tb_l1_port
   int unsigned     checked;
   int unsigned     dropped;
   longint unsigned model_reads;
+  int unsigned     result_count[4];
+  int unsigned     size_count[3];
   int unsigned     label_count[NUM_LABELS];
   int              label_latency_min[NUM_LABELS];
   int              label_latency_max[NUM_LABELS];
@@ -73,6 +75,8 @@ module tb_l1_port
     checked = 0;
     dropped = 0;
     model_reads = 0;
+    for (int r = 0; r < 4; r++) result_count[r] = 0;
+    for (int z = 0; z < 3; z++) size_count[z] = 0;
     last_accept_cycle = 0;
     last_latency = -1;
     last_resp = '0;
@@ -137,6 +141,10 @@ module tb_l1_port
                      resp_text(resp)));
     end
     checked++;
+    result_count[expected[tag].result]++;
+    if (expected[tag].result == RESULT_OK && expected[tag].size <= SIZE_1G) begin
+      size_count[expected[tag].size]++;
+    end
     last_resp = resp;
     last_latency = latency;
     label_count[label[tag]]++;

@@ -193,15 +193,18 @@ module tb_top;
                   fence_done, l1_inv_valid, axi_arvalid, axi_rready, pready, ring_in_ready,
                   ring_out_valid, irq};
 
-    // The synchronizer releases the block two edges after rst_n rises
-    if (!rst_n || core_edges < 2) begin
+    // The synchronizer releases the block two edges after rst_n rises. The first edge of the
+    // run is skipped: from a random start the synchronizer output may already be low, so the
+    // fall of rst_n gives the flops behind it no edge, and they take reset at this clock edge.
+    if ((!rst_n || core_edges < 2) && cycle != 0) begin
       if (handshakes !== '0) begin
         fail($sformatf("output high or unknown in reset: itlb_req_ready %b dtlb_req_ready %b itlb_resp_valid %b dtlb_resp_valid %b fence_ready %b fence_done %b l1_inv_valid %b arvalid %b rready %b pready %b ring_in_ready %b ring_out_valid %b irq %b",
                        itlb_req_ready, dtlb_req_ready, itlb_resp_valid, dtlb_resp_valid,
                        fence_ready, fence_done, l1_inv_valid, axi_arvalid, axi_rready, pready,
                        ring_in_ready, ring_out_valid, irq));
       end
-    end else if (axi_rst_n && link_edges >= 2 && axi_rready !== 1'b1) begin
+    end else if (axi_rst_n && core_edges >= 3 && link_edges >= 3 && axi_rready !== 1'b1) begin
+      // A registered rready first rises on the edge after the synchronizers release
       fail("axi_rready low out of reset");
     end
 
@@ -211,8 +214,8 @@ module tb_top;
                      fence_done));
     end
 
-    core_edges <= !rst_n ? 0 : (core_edges < 2 ? core_edges + 1 : core_edges);
-    link_edges <= !axi_rst_n ? 0 : (link_edges < 2 ? link_edges + 1 : link_edges);
+    core_edges <= !rst_n ? 0 : (core_edges < 3 ? core_edges + 1 : core_edges);
+    link_edges <= !axi_rst_n ? 0 : (link_edges < 3 ? link_edges + 1 : link_edges);
 
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
@@ -314,10 +317,14 @@ module tb_top;
     wait_idle();
     repeat (24) @(posedge clk);
 
-    // Walk caches may only shorten a walk
+    // Walk caches may only shorten a walk, and a hit or a lookup-time answer reads nothing
     if (u_axi.reads - reads_before > reads) begin
       fail($sformatf("case %s: %0d AXI reads, a walk without caches needs %0d", name,
                      u_axi.reads - reads_before, reads));
+    end
+    if (label != LABEL_NONE && u_axi.reads != reads_before) begin
+      fail($sformatf("case %s: %0d AXI reads for a hit or a lookup-time answer", name,
+                     u_axi.reads - reads_before));
     end
   endtask
 
@@ -441,11 +448,23 @@ module tb_top;
     if (choice < 88) begin
       int index;
       int level;
+      longint unsigned pte;
       // Half of the mapped requests go to a small hot set, so that many hit
       index = chance(50) ? rand_range(0, 15) : rand_range(0, space_vpn.size() - 1);
       level = space_level[index];
       va_page = space_vpn[index];
       if (level > 0) va_page += rand_range(0, (1 << (9 * level)) - 1);
+
+      // Most of them take an access that the leaf allows, so that about half translate
+      pte = cpt_model_mem_read(pte_address(ctx.satp.ppn, space_vpn[index], level));
+      if (chance(65)) begin
+        access_e access;
+        if ((pte & PTE_EXEC) != 0 && chance(30)) access = ACCESS_FETCH;
+        else if ((pte & PTE_WRITE) != 0 && chance(50)) access = ACCESS_STORE;
+        else access = ACCESS_LOAD;
+        return make_req(va_page, access, (pte & PTE_USER) != 0 ? PRIV_U : PRIV_S, 1'b0,
+                        chance(80), chance(50), chance(50));
+      end
     end else if (choice < 96) begin
       va_page = canonical(rng_next());
     end else begin
@@ -459,6 +478,7 @@ module tb_top;
   // Random traffic; optionally swaps between two contexts at random times
   int unsigned switches_with_outstanding;
   bit          traffic_paused;
+  bit          random_mix;
 
   task automatic run_traffic(int unsigned count, bit swap_contexts = 0,
                              context_t other = '0);
@@ -725,6 +745,7 @@ module tb_top;
   endtask
 
   task automatic test_random(int unsigned count);
+    random_mix = 1;
     root_a = new_table();
     plan_space(6, 24, 6);
     map_space(root_a, 12);
@@ -735,6 +756,7 @@ module tb_top;
 
   task automatic test_context_switch(int unsigned count);
     context_t context_b;
+    random_mix = 1;
     root_a = new_table();
     root_b = new_table();
     plan_space(6, 24, 6);
@@ -875,6 +897,7 @@ module tb_top;
   task automatic run_stream(int label, longint unsigned vpns[$], int count);
     longint unsigned accepted[$];
     int skip = 16;
+    int unsigned reads_before = u_axi.reads;
     u_itlb.clear_stats();
     u_dtlb.clear_stats();
     u_itlb.log_accepts = 1;
@@ -886,6 +909,9 @@ module tb_top;
     wait_idle();
     u_itlb.log_accepts = 0;
     u_dtlb.log_accepts = 0;
+    if (u_axi.reads != reads_before) begin
+      fail($sformatf("stream of hits made %0d AXI reads", u_axi.reads - reads_before));
+    end
     accepted = {u_itlb.accept_log, u_dtlb.accept_log};
     accepted.sort();
     if (accepted.size() != count) begin
@@ -990,6 +1016,7 @@ module tb_top;
     link_edges = 0;
     switches_with_outstanding = 0;
     traffic_paused = 0;
+    random_mix = 0;
     root_a = 0;
     root_b = 0;
 
@@ -1008,9 +1035,9 @@ module tb_top;
 
     case (test_name)
       "directed": test_directed();
-      "random": test_random(5000);
-      "random_init": test_random(1000);
-      "context_switch": test_context_switch(4000);
+      "random": test_random(20000);
+      "random_init": test_random(2000);
+      "context_switch": test_context_switch(10000);
       "reset_mid_traffic": test_reset_mid_traffic();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "targets": test_targets();
@@ -1022,7 +1049,25 @@ module tb_top;
     $display("checked %0d responses (itlb %0d, dtlb %0d), %0d dropped by reset, %0d AXI reads, %0d error beats",
              u_itlb.checked + u_dtlb.checked, u_itlb.checked, u_dtlb.checked,
              u_itlb.dropped + u_dtlb.dropped, u_axi.reads, u_axi.error_beats);
+    $display("results: %0d translations (%0d 4K, %0d 2M, %0d 1G), %0d page faults, %0d access faults",
+             u_itlb.result_count[0] + u_dtlb.result_count[0],
+             u_itlb.size_count[0] + u_dtlb.size_count[0], u_itlb.size_count[1] + u_dtlb.size_count[1],
+             u_itlb.size_count[2] + u_dtlb.size_count[2],
+             u_itlb.result_count[1] + u_dtlb.result_count[1],
+             u_itlb.result_count[3] + u_dtlb.result_count[3]);
     if (u_itlb.checked + u_dtlb.checked == 0) fail("no response was checked");
+    if (random_mix) begin
+      for (int r = 0; r < 4; r++) begin
+        if (r != RESULT_GUEST_PAGE_FAULT && u_itlb.result_count[r] + u_dtlb.result_count[r] == 0) begin
+          fail($sformatf("random traffic produced no response with result %0d", r));
+        end
+      end
+      for (int z = 0; z < 3; z++) begin
+        if (u_itlb.size_count[z] + u_dtlb.size_count[z] == 0) begin
+          fail($sformatf("random traffic produced no translation of size %0d", z));
+        end
+      end
+    end
     if (u_axi.reads > u_itlb.model_reads + u_dtlb.model_reads) begin
       fail($sformatf("%0d AXI reads, more than the %0d that one uncached walk per request needs",
                      u_axi.reads, u_itlb.model_reads + u_dtlb.model_reads));

@@ -54,6 +54,7 @@ module tb_l1_port
   int              label_latency_min[NUM_LABELS];
   int              label_latency_max[NUM_LABELS];
   longint unsigned last_accept_cycle;
+  longint unsigned label_accept_cycle[NUM_LABELS];
   l1_resp_t        last_resp;
   int              last_latency;
   longint unsigned accept_log[$];
@@ -78,6 +79,7 @@ module tb_l1_port
     for (int r = 0; r < 4; r++) result_count[r] = 0;
     for (int z = 0; z < 3; z++) size_count[z] = 0;
     last_accept_cycle = 0;
+    for (int l = 0; l < NUM_LABELS; l++) label_accept_cycle[l] = 0;
     last_latency = -1;
     last_resp = '0;
     stalled_prev = 0;
@@ -185,6 +187,7 @@ module tb_l1_port
         seen_valid[tag] = 0;
         accepted++;
         last_accept_cycle = cycle;
+        label_accept_cycle[presenting_label] = cycle;
         if (log_accepts) accept_log.push_back(cycle);
         presenting = 0;
       end

@@ -392,8 +392,10 @@ module tb_top;
   endfunction
 
   // Pages of the space, kept apart by root index so that leaves never land on a table:
-  // 4 KiB clusters under 1..63, 2 MiB pages under 64..127, 1 GiB pages in the upper half.
-  function automatic void plan_space(int clusters, int pages_2m, int pages_1g);
+  // 4 KiB clusters under 1..63, 2 MiB pages under 64..127, 512 GiB leaves under 128..191,
+  // 1 GiB pages in the upper half.
+  function automatic void plan_space(int clusters, int pages_2m, int pages_1g,
+                                     int pages_512g = 0);
     space_vpn.delete();
     space_level.delete();
     space_used.delete();
@@ -410,6 +412,9 @@ module tb_top;
     end
     for (int p = 0; p < pages_1g; p++) begin
       add_target(vpn_of(rand_range(256, 511), rand_range(0, 511), 0, 0), 2);
+    end
+    for (int p = 0; p < pages_512g; p++) begin
+      add_target(vpn_of(rand_range(128, 191), 0, 0, 0), 3);
     end
   endfunction
 
@@ -747,7 +752,7 @@ module tb_top;
   task automatic test_random(int unsigned count);
     random_mix = 1;
     root_a = new_table();
-    plan_space(6, 24, 6);
+    plan_space(12, 48, 12, 2);
     map_space(root_a, 12);
     set_context(s_context(16'h2a, root_a));
     set_traffic_knobs(70, 70, 70, 70, 1, 16);
@@ -759,7 +764,7 @@ module tb_top;
     random_mix = 1;
     root_a = new_table();
     root_b = new_table();
-    plan_space(6, 24, 6);
+    plan_space(12, 48, 12, 2);
     map_space(root_a, 10, 0);
     map_space(root_b, 10, 0);
     context_b = s_context(16'h0b, root_b);
@@ -849,9 +854,11 @@ module tb_top;
     traffic_paused = 0;
     wait_idle();
     $display("%s reset: first request accepted %0d and %0d cycles after the first cycle ready may be high",
-             with_link ? "rst_n and axi_rst_n" : "rst_n", u_itlb.last_accept_cycle - first_cycle,
-             u_dtlb.last_accept_cycle - first_cycle);
-    if (u_itlb.last_accept_cycle < first_cycle || u_dtlb.last_accept_cycle < first_cycle) begin
+             with_link ? "rst_n and axi_rst_n" : "rst_n",
+             u_itlb.label_accept_cycle[LABEL_FIRST] - first_cycle,
+             u_dtlb.label_accept_cycle[LABEL_FIRST] - first_cycle);
+    if (u_itlb.label_accept_cycle[LABEL_FIRST] < first_cycle ||
+        u_dtlb.label_accept_cycle[LABEL_FIRST] < first_cycle) begin
       fail("request accepted before the reset synchronizer released");
     end
     if (u_axi.reads_of(leaf) == reads_before) fail("first request after reset did not miss");

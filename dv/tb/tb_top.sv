@@ -448,6 +448,11 @@ module tb_top;
   endfunction
 
   function automatic l1_req_t random_request();
+    if (guest_traffic) return random_guest_request();
+    return random_request_in(ctx.satp.ppn);
+  endfunction
+
+  function automatic l1_req_t random_request_in(longint unsigned root);
     longint unsigned va_page;
     int choice = rand_range(0, 99);
     if (choice < 88) begin
@@ -461,7 +466,7 @@ module tb_top;
       if (level > 0) va_page += rand_range(0, (1 << (9 * level)) - 1);
 
       // Most of them take an access that the leaf allows, so that about half translate
-      pte = cpt_model_mem_read(pte_address(ctx.satp.ppn, space_vpn[index], level));
+      pte = cpt_model_mem_read(pte_address(root, space_vpn[index], level));
       if (chance(65)) begin
         access_e access;
         if ((pte & PTE_EXEC) != 0 && chance(30)) access = ACCESS_FETCH;
@@ -484,6 +489,7 @@ module tb_top;
   int unsigned switches_with_outstanding;
   bit          traffic_paused;
   bit          random_mix;
+  bit          guest_traffic;
 
   task automatic run_traffic(int unsigned count, bit swap_contexts = 0,
                              context_t other = '0);
@@ -515,6 +521,153 @@ module tb_top;
       end
     end
     wait_idle();
+  endtask
+
+  // Guest memory for the V=1 regimes. The table region is mapped one to one at the G stage,
+  // so VS tables written at host addresses are also valid guest physical tables.
+  localparam longint unsigned GUEST_1G_BASE = 64'd64 << 18;
+  localparam longint unsigned GUEST_2M_BASE = 64'd4 << 18;
+
+  longint unsigned g_root;
+  longint unsigned vs_root;
+  longint unsigned guest_2m_pool[$];
+  bit              guest_backed[longint unsigned];
+  longint unsigned guest_pages[$];
+  int              guest_levels[$];
+
+  function automatic longint unsigned g_leaf_flags();
+    longint unsigned flags;
+    flags = PTE_READ | PTE_WRITE | PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_DIRTY;
+    if (chance(12)) begin
+      case (rand_range(0, 3))
+        0: flags &= ~PTE_USER;
+        1: flags &= ~PTE_WRITE;
+        2: flags &= ~PTE_ACCESSED;
+        default: flags &= ~PTE_EXEC;
+      endcase
+    end
+    return flags;
+  endfunction
+
+  function automatic void write_g_pte(longint unsigned gpa_page, int level, longint unsigned pte);
+    if (cpt_model_set_pte(g_root, 1, gpa_page << 12, level, pte) != 0) begin
+      fail($sformatf("table builder refused G-stage pte %h at level %0d for GPA page %h", pte,
+                     level, gpa_page));
+    end
+  endfunction
+
+  // Back a guest page with a G-stage leaf: 1 GiB pages in their own region, 2 MiB otherwise
+  function automatic void back_guest(longint unsigned gpa_page, int level);
+    longint unsigned key;
+    key = gpa_page >> (level == 2 ? 18 : 9);
+    key = (key << 2) | longint'(level == 2);
+    if (guest_backed.exists(key)) return;
+    guest_backed[key] = 1;
+    if (level == 2) begin
+      write_g_pte(gpa_page & ~((64'h1 << 18) - 1), 2, leaf_pte(random_ppn(2), g_leaf_flags()));
+      guest_pages.push_back(gpa_page & ~((64'h1 << 18) - 1));
+      guest_levels.push_back(2);
+    end else begin
+      write_g_pte(gpa_page & ~((64'h1 << 9) - 1), 1, leaf_pte(random_ppn(1), g_leaf_flags()));
+      guest_pages.push_back(gpa_page & ~((64'h1 << 9) - 1));
+      guest_levels.push_back(1);
+    end
+  endfunction
+
+  function automatic longint unsigned guest_page_for(int level);
+    longint unsigned gpa_page;
+    if (level >= 2) begin
+      gpa_page = GUEST_1G_BASE + (longint'(rand_range(0, 63)) << 18);
+      back_guest(gpa_page, 2);
+    end else begin
+      gpa_page = guest_2m_pool[rand_range(0, guest_2m_pool.size() - 1)];
+      if (level == 0) gpa_page += rand_range(0, 511);
+      back_guest(gpa_page, 1);
+    end
+    return gpa_page;
+  endfunction
+
+  // VS tables over the planned space, with leaves pointing into backed guest memory
+  function automatic void map_guest_space();
+    g_root = cpt_model_alloc_table(4);
+    if (g_root == '1) fail("table region exhausted");
+    write_g_pte(TABLE_BASE >> 12, 2,
+                leaf_pte(TABLE_BASE >> 12, PTE_READ | PTE_WRITE | PTE_EXEC | PTE_USER |
+                         PTE_ACCESSED | PTE_DIRTY));
+    guest_2m_pool.delete();
+    for (int i = 0; i < 24; i++) begin
+      guest_2m_pool.push_back(GUEST_2M_BASE + (longint'(rand_range(0, 2047)) << 9));
+    end
+    vs_root = new_table();
+    for (int i = 0; i < space_vpn.size(); i++) begin
+      longint unsigned pte;
+      int level = space_level[i] > 2 ? 2 : space_level[i];
+      pte = leaf_pte(guest_page_for(level) & ~((64'h1 << (9 * level)) - 1), random_flags());
+      if (chance(8)) pte = pte & ~PTE_ACCESSED;
+      write_pte(vs_root, space_vpn[i], level, pte);
+      space_level[i] = level;
+    end
+  endfunction
+
+  function automatic l1_req_t random_guest_request();
+    l1_req_t request;
+    longint unsigned va_page;
+    if (ctx.vsatp.mode == MODE_SV48) begin
+      request = random_request_in(vs_root);
+    end else begin
+      int choice = rand_range(0, 99);
+      if (choice < 85) begin
+        int index = rand_range(0, guest_pages.size() - 1);
+        va_page = guest_pages[index] + rand_range(0, (1 << (9 * guest_levels[index])) - 1);
+      end else if (choice < 95) begin
+        va_page = rng_next() & ((64'h1 << PN_W) - 1);
+      end else begin
+        va_page = rng_next() & ((64'h1 << VA_PAGE_W) - 1);
+      end
+      request = make_req(va_page, access_e'(rand_range(0, 2)), priv_e'(rand_range(0, 1)), 1'b1,
+                         chance(50), chance(30), chance(30));
+    end
+    if (chance(90)) request.virt = 1;
+    return request;
+  endfunction
+
+  task automatic test_virtual(int unsigned count, bit nested);
+    context_t context_vs;
+    context_t context_g;
+    context_t context_vsg;
+    context_t choices[3];
+
+    plan_space(8, 24, 6);
+    map_guest_space();
+
+    context_vs = '0;
+    context_vs.vsatp = make_satp(MODE_SV48, 16'h31, vs_root);
+    context_vs.hgatp.vmid = 14'h6;
+    context_g = '0;
+    context_g.hgatp.mode = MODE_SV48;
+    context_g.hgatp.vmid = 14'h6;
+    context_g.hgatp.ppn = g_root[PPN_W-1:0];
+    context_vsg = context_g;
+    context_vsg.vsatp = context_vs.vsatp;
+    choices = '{context_vs, context_g, context_vsg};
+    guest_traffic = 1;
+    set_traffic_knobs(80, 70, 70, 70, 1, 16);
+
+    // VS alone, or G, then VS+G, then all three swapped at random
+    if (!nested) begin
+      set_context(context_vs);
+      run_traffic(count);
+    end else begin
+      for (int phase = 1; phase < 3; phase++) begin
+        set_context(choices[phase]);
+        run_traffic(count);
+      end
+      for (int round = 0; round < 8; round++) begin
+        set_context(choices[rand_range(0, 2)]);
+        run_traffic(count / 8);
+      end
+    end
+    guest_traffic = 0;
   endtask
 
   // Tests
@@ -1024,6 +1177,7 @@ module tb_top;
     switches_with_outstanding = 0;
     traffic_paused = 0;
     random_mix = 0;
+    guest_traffic = 0;
     root_a = 0;
     root_b = 0;
 
@@ -1048,6 +1202,8 @@ module tb_top;
       "reset_mid_traffic": test_reset_mid_traffic();
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "targets": test_targets();
+      "vs": test_virtual(8000, 0);
+      "nested": test_virtual(3000, 1);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -41,11 +41,15 @@ module tb_axi_slave
   int              owed_beats[NUM_AXI_IDS];
   int              owed_beat[NUM_AXI_IDS];
   longint unsigned owed_due[NUM_AXI_IDS];
+  longint unsigned owed_order[NUM_AXI_IDS];
+  longint unsigned ar_count;
 
   // Statistics
   int unsigned     reads;
   int unsigned     beats;
   int unsigned     error_beats;
+  int unsigned     reordered_beats;
+  int unsigned     ar_stalls;
   int unsigned     reads_at[longint unsigned];
 
   bit              ar_waiting;
@@ -66,10 +70,14 @@ module tb_axi_slave
       owed_beats[id] = 0;
       owed_beat[id] = 0;
       owed_due[id] = 0;
+      owed_order[id] = 0;
     end
+    ar_count = 0;
     reads = 0;
     beats = 0;
     error_beats = 0;
+    reordered_beats = 0;
+    ar_stalls = 0;
     ar_waiting = 0;
     ar_held = '0;
     ar_stall = 0;
@@ -158,11 +166,13 @@ module tb_axi_slave
         owed_beats[id] = int'(arlen) + 1;
         owed_beat[id] = 0;
         owed_due[id] = cycle + rand_range(latency_min, latency_max);
+        owed_order[id] = ar_count++;
         reads++;
         address = longint'(araddr);
         reads_at[address] = reads_of(address) + 1;
       end
       ar_waiting = arvalid === 1'b1 && !arready;
+      if (ar_waiting) ar_stalls++;
       ar_held = {arid, araddr, arlen, arsize, arburst, arprot, arcache};
 
       // Next R beat; beats of different IDs interleave
@@ -172,6 +182,12 @@ module tb_axi_slave
         end
         if (candidates.size() > 0 && (chance(r_percent) || r_gap >= r_gap_max)) begin
           id = candidates[rand_range(0, candidates.size() - 1)];
+          for (int i = 0; i < NUM_AXI_IDS; i++) begin
+            if (owed[i] && owed_order[i] < owed_order[id] && owed_beat[id] == 0) begin
+              reordered_beats++;
+              break;
+            end
+          end
           address = owed_address[id] + 8 * owed_beat[id];
           rvalid <= 1;
           rid <= AXI_ID_W'(id);

@@ -1209,9 +1209,10 @@ module tb_top;
 
     wait_idle();
     repeat (20) @(posedge clk);
-    $display("checked %0d responses (itlb %0d, dtlb %0d), %0d dropped by reset, %0d AXI reads, %0d error beats",
+    $display("checked %0d responses (itlb %0d, dtlb %0d), %0d dropped by reset, %0d AXI reads, %0d error beats, %0d reads answered out of order, %0d AR stall cycles",
              u_itlb.checked + u_dtlb.checked, u_itlb.checked, u_dtlb.checked,
-             u_itlb.dropped + u_dtlb.dropped, u_axi.reads, u_axi.error_beats);
+             u_itlb.dropped + u_dtlb.dropped, u_axi.reads, u_axi.error_beats,
+             u_axi.reordered_beats, u_axi.ar_stalls);
     $display("results: %0d translations (%0d 4K, %0d 2M, %0d 1G), %0d page faults, %0d access faults",
              u_itlb.result_count[0] + u_dtlb.result_count[0],
              u_itlb.size_count[0] + u_dtlb.size_count[0], u_itlb.size_count[1] + u_dtlb.size_count[1],

@@ -24,9 +24,12 @@ VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT := slang -f lint/slang.args
 
 # Verilator test builds start every register from a random value. Verilator
-# draws its own seed when given 0, so runs use the test seed plus one.
+# draws its own seed when given 0, so runs use the test seed plus one. The C++
+# is compiled without optimization, which halves the build time, and the runs
+# are short.
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal \
-  --x-assign unique --x-initial unique --build-jobs 2
+  --x-assign unique --x-initial unique --build-jobs 2 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
 
 # Wall-clock limit, in seconds, of one build or one run

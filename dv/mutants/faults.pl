@@ -69,7 +69,7 @@ my @operators = (
   }],
   ['enable-forced', sub {
     my $c = shift;
-    $c =~ /^\s*(?:assign\s+)?[\w.]*(?:_en|enable|_we|_ce|_load|_write)\w*(?:\[[^\]]*\])?\s*<?=\s*(.+);/ or return undef;
+    $c =~ /^\s*(?:assign\s+)?[\w.]*(?:_en|enable|_we|_ce|_load|_write)(?:_\w+)?(?:\[[^\]]*\])?\s*<?=\s*(.+);/ or return undef;
     return undef if $1 =~ /^(?:1'b[01]|'[01])$/;
     $c =~ s/(<?=)\s*.+;/$1 1'b1;/;
     $c;
@@ -81,20 +81,27 @@ my @operators = (
 
 my $control_names = qr/valid|ready|state|busy|hold|idle|enable|_en\b|grant|pend|done|full|empty
   |count|ptr|fire|load|block|mark|free|active|owe|start|stall|restart|flush|clear|_we\b|_ce\b
-  |select|sel\b|hit|match|stale|epoch|attempt|level|tree|lru|victim|priority|one_?hot|mask/xi;
+  |select|sel\b|hit|match|stale|epoch|attempt|level|tree|lru|victim|priority|one_?hot|mask|write/xi;
 
-my $data_names = qr/data|payload|ppn|offset|perm|addr|tag|page|size|pick|entry|result|resp|req/i;
+my $data_names = qr/(?:^|_)(?:data|payload|ppn|offset|perm|addr|tag|page|size|pick|entry|result
+  |resp|req)(?:_|\d|$)/xi;
+my $decision = qr/==|!=|&&|\|\||\?| [<>]=? |^\s*[!~]/;
 
-# Control logic decides: a condition, a case label, or an assignment to a
-# control signal or of a comparison. Data logic carries values.
+# Control logic decides: a condition, a case label, a comparison, or an
+# assignment to a control signal. Data logic carries values.
 sub kind_of {
   my $code = shift;
   return 'control' if $code =~ /^(?:end\s+)?(?:else\s+)?(?:if|case|unique|priority)\b/;
   return 'control' if $code =~ /^[\w:, ]+:(?:\s*begin)?$/;
-  if ($code =~ /^(?:assign\s+)?(?:[\w:, ]+:\s*)?([\w.\[\]+ -]+?)\s*<?=(?!=)/) {
-    return 'data' if $1 =~ $data_names;
+  if ($code =~ /^(?:assign\s+)?(?:[\w:, ]+:\s*)?([\w.\[\]+ -]+?)\s*<?=(?!=)\s*(.*)$/) {
+    my ($left, $right) = ($1, $2);
+    $left =~ s/\[[^\]]*\]//g;
+    $left =~ s/^.*\.//;
+    return 'control' if $right =~ $decision || $right =~ /^1'b[01];/ || $left =~ $control_names;
+    return 'data' if $left =~ $data_names;
+    return $right =~ $control_names ? 'control' : 'data';
   }
-  return ($code =~ /\?|&&|\|\||==|!=| [<>]=? / || $code =~ $control_names) ? 'control' : 'data';
+  return ($code =~ $decision || $code =~ $control_names) ? 'control' : 'data';
 }
 
 my $skip_words = qr/^(?:logic|wire|reg|bit|int|integer|byte|shortint|longint|genvar|localparam
@@ -133,6 +140,7 @@ for my $file (@files) {
     next if $code =~ /^[\w:]+_t\b/;
     next if $code =~ /^[A-Z][A-Z0-9_]*\s*(?:=\s*[^,;]+)?,?$/;
     next if $code =~ /\brst_n\b/;
+    next if $code =~ /\bif \(([^a-z]*)\)/ && $1 !~ /\b[a-z]/;
     next if $code =~ /^[.)]/ || $code =~ /\($/;
     next if $code =~ /\$|\bassert\b|\bcover\b|\bassume\b/;
     my $rest = $code;

@@ -556,7 +556,7 @@ module tb_lookup;
     endcase
     if (chance(fault_rate)) begin
       int bit_index;
-      bit_index = 36 + int'(rand32() % 16);
+      bit_index = 35 + int'(rand32() % 17);
       request.va_page[bit_index] = !request.va_page[bit_index];
     end
     return request;
@@ -810,7 +810,7 @@ module tb_lookup;
           entry = book[p][l1_resp[p].tag];
           if (l1_resp[p] !== entry.wanted) begin
             fail($sformatf(
-                 "port %0d tag %0d: response %p, expected %p",
+                 "port %0d tag %0d: response %h, expected %h",
                  p,
                  l1_resp[p].tag,
                  l1_resp[p],

@@ -59,12 +59,15 @@ module cpt_giga_array
 
   assign key_virt = lookup_stage_s1 != STAGE_S;
 
+  // G-stage entries belong to a VMID, not to an address space, so they match
+  // every context of that VMID the way global entries do.
   always_comb begin
     for (int i = 0; i < GIGA_ENTRIES; i++) begin
       lookup_match[i] = entry[i].valid &&
           (entry[i].stage == lookup_stage_s1) &&
           (entry[i].page == lookup_page_s1[PN_W-1:GIGA_BITS]) &&
-          (entry[i].perm_s1.g ? ctx_cur_vm_mask[key_virt][entry[i].ctx] :
+          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G)) ?
+              ctx_cur_vm_mask[key_virt][entry[i].ctx] :
                                 (ctx_cur_valid[key_virt] &&
                                  (entry[i].ctx == ctx_cur_idx[key_virt])));
     end
@@ -117,7 +120,7 @@ module cpt_giga_array
           (entry[i].stage == giga_fill.stage) &&
           (entry[i].page == giga_fill.page[PN_W-1:GIGA_BITS]) &&
           ((entry[i].ctx == ctx_alloc_idx) ||
-           ((entry[i].perm_s1.g || giga_fill.perm_s1.g) &&
+           ((entry[i].perm_s1.g || giga_fill.perm_s1.g || (giga_fill.stage == STAGE_G)) &&
             ctx_cur_vm_mask[fill_virt][entry[i].ctx]));
     end
   end

@@ -140,11 +140,14 @@ module cpt_range_tlb
   logic         [RANGE_ENTRIES-1:0] lookup_select_s1;
   lookup_pick_t                     lookup_pick_s1;
 
+  // G-stage entries belong to a VMID, not to an address space, so they match
+  // every context of that VMID the way global entries do.
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
       lookup_match_s1[i] = lookup_tlb_valid_s1 && !sd_rtlb_inv_valid && valid_q[i] &&
           span_hit[i] && (entry[i].stage == lookup_tlb_key_s1.stage) &&
-          (entry[i].perm_s1.g ? key_ctx_global[entry[i].ctx] : key_ctx_own[entry[i].ctx]);
+          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G)) ?
+              key_ctx_global[entry[i].ctx] : key_ctx_own[entry[i].ctx]);
     end
   end
 

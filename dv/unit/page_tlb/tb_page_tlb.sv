@@ -251,7 +251,8 @@ module tb_page_tlb;
                                            logic [1:0][NUM_CTX-1:0] cur_vm_mask);
     int v = (stage != STAGE_S) ? 1 : 0;
     if (!e.valid || (e.stage != stage) || (e.page[PN_W-1:18] != page[PN_W-1:18])) return 1'b0;
-    if (e.perm_s1.g) return cur_vm_mask[v][e.ctx];
+    // G-stage entries match every context of their VMID, like global ones
+    if (e.perm_s1.g || (e.stage == STAGE_G)) return cur_vm_mask[v][e.ctx];
     return cur_valid[v] && (cur_idx[v] == e.ctx);
   endfunction
 
@@ -318,7 +319,7 @@ module tb_page_tlb;
       for (int i = 0; i < GIGA_ENTRIES; i++) begin
         model_entry_t e = model_giga[i];
         same[i] = e.valid && (e.stage == f.stage) && (e.page[PN_W-1:18] == f.page[PN_W-1:18]) &&
-            ((e.ctx == alloc_idx) || ((e.perm_s1.g || f.perm_s1.g) && cur_vm_mask[v][e.ctx]));
+            ((e.ctx == alloc_idx) || ((e.perm_s1.g || f.perm_s1.g || (f.stage == STAGE_G)) && cur_vm_mask[v][e.ctx]));
       end
       for (int i = GIGA_ENTRIES - 1; i >= 0; i--) begin
         if (!model_giga[i].valid || same[i]) victim = i;

@@ -145,7 +145,8 @@ module tb_range_tlb;
     int unsigned virt;
     logic context_ok;
     virt = (key.stage != STAGE_S) ? 1 : 0;
-    if (entry.perm_s1.g) begin
+    // G-stage entries match every context of their VMID, like global ones
+    if (entry.perm_s1.g || (entry.stage == STAGE_G)) begin
       context_ok = ctx_cur_vm_mask[virt][entry.ctx];
     end else begin
       context_ok = ctx_cur_valid[virt] && (entry.ctx == ctx_cur_idx[virt]);

@@ -160,18 +160,25 @@ module cpt_axi_read_checker
 
   assign up_q = core_up_q && link_up_q;
 
+  // A flop that starts in a random state and only sees rst_n at its first
+  // clock edge is still unknown before that edge, so the reset checks start
+  // after the first edge of the simulation. The flag is read as a sampled
+  // value, because disable iff would see it already set at that edge.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // Outputs in reset and in the first cycle after it. RREADY is high exactly
   // while both are out of reset.
   a_quiet_in_reset :
-  assert property (@(posedge clk) !up_q |-> !axi_arvalid);
+  assert property (@(posedge clk) first_edge_seen && !up_q |-> !axi_arvalid);
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !core_up_q |->
+  assert property (@(posedge clk) first_edge_seen && !core_up_q |->
     !axi_walker_req_ready && !axi_rwalk_req_ready && !axi_walker_resp_valid &&
       !axi_rwalk_beat_valid);
 
   a_rready_up :
-  assert property (@(posedge clk) axi_rready == up_q);
+  assert property (@(posedge clk) first_edge_seen |-> axi_rready == up_q);
 
   // Requesters
   a_walker_req_stable :

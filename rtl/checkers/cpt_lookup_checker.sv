@@ -125,9 +125,16 @@ module cpt_lookup_checker
 
   assign accepted_tag = accept[1] ? l1_req[1].tag : l1_req[0].tag;
 
+  // A flop that starts in a random state and only sees rst_n at its first
+  // clock edge is still unknown before that edge, so the reset checks start
+  // after the first edge of the simulation. The flag is read as a sampled
+  // value, because disable iff would see it already set at that edge.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // Outputs stay low in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) first_edge_seen && !rst_n |->
       l1_req_ready == '0 && l1_resp_valid == '0 && !lookup_walker_req_valid &&
       !lookup_tlb_valid_s1 && !lookup_snapshot_load)
   else note_failure("a_reset_quiet");

@@ -148,10 +148,16 @@ module cpt_page_tlb_checker
       ptlb_sd_split_possible
   ) |-> ptlb_sd_inv_done && (inv_mode_q == PTLB_INV_SCAN));
 
+  // A flop that starts in a random state and only sees rst_n at its first
+  // clock edge is still unknown before that edge, so the reset checks start
+  // after the first edge of the simulation. The flag is read as a sampled
+  // value, because disable iff would see it already set at that edge.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // Outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk)
-      !rst_n |-> !ptlb_walker_fill_ready && !ptlb_sd_inv_ready && !ptlb_sd_inv_done &&
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !ptlb_walker_fill_ready && !ptlb_sd_inv_ready && !ptlb_sd_inv_done &&
                  !ptlb_lookup_hit_s2 && !ptlb_sd_split_possible && !ptlb_lookup_block);
 
   c_fill_dedup :

@@ -227,9 +227,16 @@ module cpt_page_walker_checker
   assert property (@(posedge clk) disable iff (!up_q)
     walker_lookup_idle |-> walker_axi_active == '0 && !walker_ptlb_fill_valid);
 
+  // A flop that starts in a random state and only sees rst_n at its first
+  // clock edge is still unknown before that edge, so the reset checks start
+  // after the first edge of the simulation. The flag is read as a sampled
+  // value, because disable iff would see it already set at that edge.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   // Outputs in reset and in the first cycle after it
   a_quiet_in_reset :
-  assert property (@(posedge clk) !up_q |->
+  assert property (@(posedge clk) first_edge_seen && !up_q |->
     !walker_axi_req_valid && !walker_lookup_ans_valid && !walker_ptlb_fill_valid &&
       !walker_lookup_req_ready);
 

@@ -10,7 +10,7 @@ Clock and reset
 
 There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state. Both are asynchronous and active low, and each goes through a two-flop synchronizer, so the block leaves reset two rising edges after the input is released.
 
-While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low, ``pready`` is low and ``irq`` is low. No port accepts a transfer while the logic behind it is in reset. After reset the block loads its first context snapshot before it raises ``ready``, and the first request is then accepted normally and misses.
+While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low, ``pready`` is low and ``irq`` is low. The one exception is ``axi_arvalid`` during a reset of ``rst_n`` alone: an address already presented stays valid until ``axi_arready``, as AXI requires, and no new address is presented. ``axi_rready`` rises in the first cycle after both synchronizers have released. No port accepts a transfer while the logic behind it is in reset. After reset the block loads its first context snapshot before it raises ``ready``, and the first request is then accepted normally and misses.
 
 ``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets only the record of which AXI IDs still owe read data. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
 

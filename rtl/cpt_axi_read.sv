@@ -134,8 +134,10 @@ module cpt_axi_read
   assign ar_new.addr = take_walk ? walker_axi_req_addr : rwalk_axi_req_addr;
   assign ar_new.burst = !take_walk;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // An address already presented stays valid through a core reset, because
+  // AXI lets ARVALID fall only after ARREADY. Its data is then owed and drained.
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
       ar_valid_q <= 1'b0;
     end else if (ar_write) begin
       ar_valid_q <= 1'b1;

@@ -186,6 +186,16 @@ module tb_top;
   // Reset and quiet-output checks
   int unsigned core_edges;
   int unsigned link_edges;
+  logic ar_pending_before = 1'b0;
+
+  // Whether an address was on AR when rst_n fell, until it is accepted
+  always @(negedge rst_n) begin
+    ar_pending_before = axi_arvalid === 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_pending_before <= 1'b0;
+  end
 
   always @(posedge clk) begin
     logic [12:0] handshakes;
@@ -196,6 +206,12 @@ module tb_top;
     // The synchronizer releases the block two edges after rst_n rises. The first edge of the
     // run is skipped: from a random start the synchronizer output may already be low, so the
     // fall of rst_n gives the flops behind it no edge, and they take reset at this clock edge.
+    // An address presented before a reset of rst_n alone stays valid until ARREADY, as AXI
+    // requires, but no new one may appear while in reset.
+    if (axi_rst_n && ar_pending_before && axi_arvalid === 1'b1) begin
+      handshakes[5] = 1'b0;
+    end
+
     if ((!rst_n || core_edges < 2) && cycle != 0) begin
       if (handshakes !== '0) begin
         fail($sformatf("output high or unknown in reset: itlb_req_ready %b dtlb_req_ready %b itlb_resp_valid %b dtlb_resp_valid %b fence_ready %b fence_done %b l1_inv_valid %b arvalid %b rready %b pready %b ring_in_ready %b ring_out_valid %b irq %b",

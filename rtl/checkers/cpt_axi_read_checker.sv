@@ -170,7 +170,11 @@ module cpt_axi_read_checker
   // Outputs in reset and in the first cycle after it. RREADY is high exactly
   // while both are out of reset.
   a_quiet_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !up_q |-> !axi_arvalid);
+  assert property (@(posedge clk) first_edge_seen && !link_up_q |-> !axi_arvalid);
+
+  // No new address during a core reset; one already presented may finish
+  a_no_new_ar_in_reset :
+  assert property (@(posedge clk) first_edge_seen && !core_up_q && !axi_arvalid |=> !axi_arvalid);
 
   a_ready_in_reset :
   assert property (@(posedge clk) first_edge_seen && !core_up_q |->

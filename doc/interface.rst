@@ -357,7 +357,7 @@ Lookups
 
 The two ports are served round-robin when both are valid. A request is accepted only while one of eight slots, shared by both ports, is free, and while the front end is not held by a shootdown, a fill or a context change. ``ready`` can depend on the other port's ``valid``. A slot is freed when its response is accepted.
 
-A request whose handshake is in cycle n gets its response valid in cycle n+3 when it hits in the range TLB, the 1 GiB array or the page TLB (4 KiB or 2 MiB), when its regime is Bare, and when it faults at lookup, provided that its port's response output is free. The front end accepts one request per cycle whatever mix of page sizes it sees. A response that cannot be sent at once waits in its slot. Responses are tagged and leave in any order, one per cycle per port.
+A request whose handshake is in cycle n gets its response valid in cycle n+3 when it hits in the range TLB, the 1 GiB array or the page TLB (4 KiB or 2 MiB), when its regime is Bare, and when it faults at lookup, provided that its port's response output is free. The front end accepts one request per cycle whatever mix of page sizes it sees. A response that cannot be sent at once waits in its slot, and its port accepts no new request until that response has been sent, so that a stream of hits can never starve it. Responses are tagged and leave in any order, one per cycle per port.
 
 The regime of a request comes from V and the context snapshot (below).
 

@@ -61,9 +61,9 @@ trap 'rm -rf "$work"' EXIT
 # Candidate lines: file, line, kind, fault, old text, new text
 perl "$here/faults.pl" rtl/cpt_pkg.sv "${files[@]}" >"$work/candidates"
 
-# Lines already in the table are not drawn again
-awk -F '\t' '!/^#/ && $1 != "id" { print $3 "\t" $4 }' "$table" | sort -u >"$work/taken"
-awk -F '\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($1 "\t" $2) in taken)' \
+# Lines already in the table are not drawn again, also where they have moved
+awk -F '\t' '!/^#/ && $1 != "id" { print $3 "\t" $5 }' "$table" | sort -u >"$work/taken"
+awk -F '\t' 'FILENAME == ARGV[1] { taken[$1 "\t" $2] = 1; next } !(($1 "\t" $5) in taken)' \
   "$work/taken" "$work/candidates" >"$work/free"
 
 # Keep the table at half control logic

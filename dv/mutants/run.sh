@@ -5,6 +5,8 @@
 # JOBS. A mutant is killed only by a failing test: a checker, the scoreboard,
 # or the cycle watchdog, which stops a run at four times the simulated time of
 # the unchanged design. A build error or the wall-clock limit is an error.
+# A row marked "equivalent" must survive and be proved equal to the unchanged
+# module by eqy.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -74,12 +76,18 @@ run_one() {
   local result=$BUILD_DIR/$id.result
   copy_tree "$dir"
 
-  local current
-  current=$(sed -n "${line}p" "$dir/$file" 2>/dev/null | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')
-  if [[ $current != "$old" ]]; then
-    printf '%s\tERROR\tline %s of %s no longer reads as the old text\n' "$id" "$line" "$file" >"$result"
+  # A line that has moved is found again by its text, nearest first
+  local found
+  found=$(OLD_TEXT=$old awk -v n="$line" '
+    { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["OLD_TEXT"] { distance = NR > n ? NR - n : n - NR
+      if (best == "" || distance < best_distance) { best = NR; best_distance = distance } }
+    END { print best }' "$dir/$file" 2>/dev/null)
+  if [[ -z $found ]]; then
+    printf '%s\tERROR\tthe old text is gone from %s\n' "$id" "$file" >"$result"
     return
   fi
+  line=$found
   NEW_TEXT=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] } { print }' \
     "$dir/$file" >"$dir/$file.mutant"
   mv "$dir/$file.mutant" "$dir/$file"
@@ -114,7 +122,43 @@ run_one() {
   else
     status=ERROR detail="run ended by $ended"
   fi
+
+  if [[ $waiver == equivalent ]]; then
+    if [[ $status != SURVIVED ]]; then
+      status=ERROR detail="marked equivalent but $status: $detail"
+    elif prove_equivalent "$dir" "$file"; then
+      status=EQUIVALENT detail="proved by eqy, see $dir/equivalence.log"
+    else
+      status=ERROR detail="not proved equivalent, see $dir/equivalence.log"
+    fi
+  fi
   printf '%s\t%s\t%s\n' "$id" "$status" "$detail" >"$result"
+}
+
+# Equivalence of the mutated module and the unchanged one, by eqy over the
+# shipped file list with the mutated module as top
+prove_equivalent() {
+  local dir=$1 file=$2
+  local top
+  top=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$file" | head -n 1)
+  local gold gate
+  gold=$(sed "s|^|$PWD/|" rtl/cpt_top.f | tr '\n' ' ')
+  gate=$(sed "s|^|$PWD/$dir/|" rtl/cpt_top.f | tr '\n' ' ')
+  cat >"$dir/equivalence.eqy" <<EQY
+[gold]
+read_slang $gold --top $top
+prep -top $top
+
+[gate]
+read_slang $gate --top $top
+prep -top $top
+
+[strategy sat]
+use sat
+depth 2
+EQY
+  (cd "$dir" && TMPDIR=/tmp timeout "$WALL_LIMIT" eqy -f -j 2 -d equivalence equivalence.eqy) \
+    >"$dir/equivalence.log" 2>&1
 }
 
 # Clean run of one test: records its simulated end time
@@ -153,7 +197,7 @@ if [[ -n $bad ]]; then
   echo "FAIL mutants: unreadable rows at lines $(tr '\n' ' ' <<<"$bad")of $table"
   exit 1
 fi
-waivers=$(awk -F '\t' '!/^#/ && $1 != "id" && $9 != "-"' "$table" | wc -l)
+waivers=$(awk -F '\t' '!/^#/ && $1 != "id" && $9 != "-" && $9 != "equivalent"' "$table" | wc -l)
 if ((waivers > 2)); then
   echo "FAIL mutants: $waivers waivers, at most two are allowed"
   exit 1
@@ -182,11 +226,12 @@ awk -F '\t' -v dir="$BUILD_DIR" '
     status = "ERROR"; detail = "no result"
     if ((getline line < file) > 0) { split(line, r, "\t"); status = r[2]; detail = r[3] }
     close(file)
-    if (status == "SURVIVED" && $9 != "-") { status = "WAIVED"; detail = $9 }
+    if (status == "SURVIVED" && $9 != "-" && $9 != "equivalent") { status = "WAIVED"; detail = $9 }
     printf "%-4s %-12s %-8s %-20s %-8s %s\n", $1, $2, $7, $8, status, detail
     count[status]++
   }
   END {
-    printf "%d killed, %d survived, %d waived, %d errors\n", count["KILLED"], count["SURVIVED"], count["WAIVED"], count["ERROR"]
+    printf "%d killed, %d proved equivalent, %d survived, %d waived, %d errors\n", \
+      count["KILLED"], count["EQUIVALENT"], count["SURVIVED"], count["WAIVED"], count["ERROR"]
     exit (count["SURVIVED"] + count["ERROR"] > 0)
   }' "$table"

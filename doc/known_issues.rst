@@ -1,0 +1,29 @@
+Known issues
+============
+
+Each line gives the issue and its reason. Tests named here still run in ``make test``, and ``dv/known_failures.list`` keeps them from failing CI.
+
+Features not built yet
+----------------------
+
+- Sv48x4 walks are not built. Every miss in the G and VS+G regimes is answered with an access fault and nothing is filled, so the top-level test ``nested`` fails (listed in ``dv/known_failures.list``).
+- The walk caches exist as a unit (``cpt_walk_cache``, tested by ``dv/unit/walk_cache``) but the page walker does not use them yet, so every walk makes all its reads.
+- The range TLB exists as a unit (``cpt_range_tlb``, tested by ``dv/unit/range_tlb``) but is not wired into the top level, because the range walker that fills it is not built. Range hits never occur.
+- The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
+- The Murphi counterexample cases in ``dv/tests/cases/`` cannot run yet, because the shootdown engine and the ring node they drive do not exist.
+- The confirmation of the model's Sv48 and Sv48x4 translations on a RISC-V simulator has not been written.
+- ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not exist yet.
+
+Targets at risk
+---------------
+
+- The 38,000-cell target is likely to be missed. There is no ``make synth`` yet. One-off synthesis runs of single units at the slow corner, outside any make target, gave about 6,300 cells for ``cpt_lookup``, 2,100 for ``cpt_context_table``, 10,400 for ``cpt_page_tlb``, 11,000 for ``cpt_range_tlb`` and 5,100 to 5,400 for each ``cpt_walk_cache``. These units alone come to about 40,000. The largest contributors are the 1,024 valid flops of the page TLB (asynchronous-reset flops in ASAP7 have only an inverted output, so each bit costs about four cells), the two copies of the 345-bit context (the sampled input and the snapshot) in the front end, and the duplicate comparators of the walk cache.
+- The walk answer runs combinationally from the AXI beat register through the PTE checks into the front end's permission check and response storage. No timing run covers it yet.
+
+Weaknesses found by review and tests
+-------------------------------------
+
+- Synthesis lint warns on every clock-gated register bank whose enable comes from a flop clocked on the same edge. This is correct with real clock gates and in RTL simulation, but a zero-delay gate-level simulation could race. No gate-level simulation has been run.
+- The range TLB raises its fill ready during reset, and a fill does not remove an older entry that overlaps it (the lowest index wins a multiple hit). Both are harmless with the range walker's reset and lookup rules, which are not built yet.
+- When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement.
+- The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.

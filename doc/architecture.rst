@@ -56,12 +56,12 @@ Units
    * - Walk caches
      - ``cpt_walk_cache`` (two instances)
      - Stage-1 partial-translation cache and G-stage cache, 16 entries each
-     - not built yet
+     - built and unit-tested, not yet used by the walker
    * - Range TLB
      - ``cpt_range_tlb``
      - 32 range entries in flops, compare, select and offset add, tree-PLRU,
        overlap match for shootdowns
-     - not built yet
+     - built and unit-tested, not yet wired into the top level
    * - Range walker
      - ``cpt_range_walker``
      - Background B-tree search after a page-walk fill, range TLB fill
@@ -250,8 +250,8 @@ ID are accepted and dropped up to that read's RLAST, and the ID is not handed
 out again before. Without this, a new walk given ID 1 right after the reset
 would take the old walk's PTE as its own.
 
-Walk caches (not built yet)
----------------------------
+Walk caches (not yet used by the walker)
+----------------------------------------
 
 Both caches have 16 fully associative flop entries with PLRU replacement, and
 the step datapath looks one of them up per cycle. The stage-1 cache is tagged
@@ -265,8 +265,8 @@ because stage-1 entries under V=1 embed G-stage results. For random accesses in
 a 1 GiB guest region the upper VS levels hit the stage-1 cache and the upper G
 levels hit the G cache, and we expect five or six reads per walk.
 
-Range TLB and range walker (not built yet)
-------------------------------------------
+Range TLB and range walker (range walker not built yet)
+-------------------------------------------------------
 
 A range entry contains a 36-bit base VPN, a 36-bit inclusive limit VPN, a
 44-bit PPN offset, both stages' permissions, the context index, stage and
@@ -405,16 +405,18 @@ in the top level. After ``rst_n`` releases, the first snapshot is loaded from
 the context inputs before any request is accepted, so the first request waits
 a few cycles and then misses.
 
-A link reset without a core reset is not handled yet. Walks waiting for reads
-that the L2 dropped would never be answered.
+A link reset is only ever asserted together with the core reset, as the
+interface specification requires, because a walk cannot survive the loss of its
+read data. During a core reset alone, an address already on AR stays valid
+until the L2 takes it, since AXI never lets ARVALID fall early, and its data is
+then drained like any other owed beat.
 
 Budgets
 -------
 
-The targets are the customer's. None of the figures below has been measured
-yet. The ``targets`` test (``make targets``) will report latency and rate, and
-the cell count will come from ``make synth``, which does not exist yet. The
-other columns are the plan's estimates.
+The targets are the customer's. ``make targets`` measures the hit latency and
+rate (see the README). The cell count will come from ``make synth``, which does
+not exist yet, and the other rows are still the plan's estimates.
 
 .. list-table::
    :header-rows: 1

@@ -51,7 +51,8 @@ not exist yet.
      - The walk returns the leaf with both stages' permissions, and every
        attached slot runs its own permission check.
      - dv/unit/page_walker, dv/unit/lookup (per-slot check at the front end),
-       ``join_ro_store``.
+       top-level ``directed`` (a load and a store to a read-only page on one
+       walk).
    * - DR-4
      - A lookup matches range entry i in stage 1. In the same cycle the range
        walker refills entry i as the PLRU victim, and stage 2 selects the new
@@ -60,8 +61,9 @@ not exist yet.
      - data corruption
      - Compare and select of the flop arrays happen in the same cycle
        (stage 1), and only the offset add is left for stage 2.
-     - Pipeline model (``make model``). Not built yet: cpt_range_tlb.
-       Planned test dv/unit/range_tlb ``fill_during_lookup``.
+     - Pipeline model (``make model``), dv/unit/range_tlb (a fill of the
+       entry that a lookup matched in the same cycle). The range TLB is not
+       yet wired into the top level.
    * - DR-5
      - Walk W's leaf PTE returns in cycle t while the step datapath serves
        another walk. A covering INV_RANGE marks W in cycle t. Only data of

@@ -44,11 +44,11 @@ ci:
 	done; \
 	exit $$rc
 
-# The team tools, Verilator and slang come with the machine and are never
+# The team tools and the open tools come with the machine and are never
 # installed here
 check-tools:
 	@rc=0; \
-	for tool in $(TEAM_TOOLS) verilator slang; do \
+	for tool in $(TEAM_TOOLS) verilator slang eqy yosys; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool is not on PATH" >&2; rc=1; }; \
 	done; \
 	exit $$rc

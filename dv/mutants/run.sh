@@ -157,7 +157,7 @@ prep -top $top
 use sat
 depth 2
 EQY
-  (cd "$dir" && TMPDIR=/tmp timeout "$WALL_LIMIT" eqy -f -j 2 -d equivalence equivalence.eqy) \
+  (cd "$dir" && TMPDIR=/tmp timeout "$WALL_LIMIT" eqy -f -j "$JOBS" -d equivalence equivalence.eqy) \
     >"$dir/equivalence.log" 2>&1
 }
 

@@ -53,3 +53,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_pkg.sv" -match "*function variable a
 // Its shift register feeds its own next stage and, from the last stage, the
 // asynchronous resets of the design. Verilator takes the vector as one net.
 lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"
+
+// Checker-only flag that holds off the reset checks until the first clock
+// edge. It is never synthesized, so a declaration initializer is what we want.
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"

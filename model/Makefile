@@ -1,0 +1,52 @@
+# Murphi models of the shootdown ring and the fill and shootdown pipeline
+
+BUILD ?= ../build/model
+RUMUR ?= rumur
+CC ?= cc
+CFLAGS_MODEL ?= -O2 -mcx16
+THREADS ?= 0
+
+# Ring configurations set constants of ring.m
+RING_CONFIGS := ring_reset ring_traffic ring_hold
+
+ring_reset_SET := RESET_LIMIT=2 PUSH_LIMIT=2 OTHER_PUSH_LIMIT=2 FAR_PUSH_LIMIT=0 FENCE_ENABLE=false TIMEOUT_ENABLE=true HOLD_ENABLE=false CHECK_WAITS=false
+ring_traffic_SET := NODE_COUNT=2 LIVE_LIMIT=3 ENDLESS=true RESET_LIMIT=0 FENCE_ENABLE=true TIMEOUT_ENABLE=false HOLD_ENABLE=false CHECK_WAITS=true
+ring_hold_SET := RESET_LIMIT=1 PUSH_LIMIT=0 OTHER_PUSH_LIMIT=1 FAR_PUSH_LIMIT=1 FENCE_ENABLE=true NODE0_FENCES=false TIMEOUT_ENABLE=true HOLD_ENABLE=true CHECK_WAITS=true
+
+MODELS := $(RING_CONFIGS) pipeline
+
+.PHONY: all model clean $(addprefix run-,$(MODELS))
+.SECONDARY:
+all: model
+
+model: $(addprefix run-,$(MODELS))
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.m: ring.m Makefile | $(BUILD)
+	sed $(foreach a,$($*_SET),-e 's/^\(  $(word 1,$(subst =, ,$(a))):\) *[^;]*;/\1 $(word 2,$(subst =, ,$(a)));/') $< > $@.tmp
+	for a in $($*_SET); do \
+	  grep -q "^  $${a%%=*}: $${a#*=};" $@.tmp || { echo "$*: $$a not applied"; exit 1; }; \
+	done
+	mv $@.tmp $@
+
+$(BUILD)/pipeline.m: pipeline.m | $(BUILD)
+	cp $< $@
+
+$(BUILD)/%.c: $(BUILD)/%.m
+	$(RUMUR) --deadlock-detection stuck --threads $(THREADS) --output $@ $<
+
+$(BUILD)/%.bin: $(BUILD)/%.c
+	$(CC) $(CFLAGS_MODEL) -o $@ $< -lpthread
+
+# A run passes only if the checker exits zero and says so in its own words
+$(addprefix run-,$(MODELS)): run-%: $(BUILD)/%.bin
+	@start=$$(date +%s); \
+	$(abspath $<) > $(BUILD)/$*.log 2>&1; status=$$?; \
+	echo "$*: $$(grep -A2 'State Space Explored' $(BUILD)/$*.log | tail -n 1 | sed 's/^[[:space:]]*//'), $$(( $$(date +%s) - start )) s wall"; \
+	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(BUILD)/$*.log; then \
+	  echo "$*: FAILED (see $(BUILD)/$*.log)"; exit 1; fi
+
+clean:
+	rm -rf $(BUILD)

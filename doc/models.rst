@@ -1,0 +1,322 @@
+Protocol models
+===============
+
+Two Murphi models check the shootdown ring and the fill and shootdown
+pipeline. They were written before the ring and shootdown RTL, from the
+architecture and its design review, and they fixed several rules that the
+specification must now state. ``make model`` builds and runs them with Rumur
+(Debian package ``rumur``), compiling the generated checkers with
+``cc -O2 -mcx16``. The target fails if any run reports an error, a deadlock or
+a failed liveness property. It runs outside CI.
+
+The sources are ``model/ring.m`` and ``model/pipeline.m``. ``model/Makefile``
+derives three ring configurations from ``ring.m`` by setting its constants, so
+every configuration checks the same rules.
+
+Ring model
+----------
+
+The ring model has one record per node with the parts that the ring node and
+the shootdown engine own:
+
+* a receive buffer for two commands, plus the command still arriving,
+* the engine, which holds one ring command, local command or fence,
+* the forwarding register, which holds one finished command until it is sent,
+* the local command queue (one entry, four in hardware) and the initiator
+  bookkeeping (SUBMIT_SEQ, COMPLETE_SEQ and a state per sequence number),
+* the purge marker state and the fence port.
+
+A command travels as a header flit and then its two page flits. The model sends
+the two page flits in one step, because for framing a receiver that holds one
+flit of a command is in the same position as one that holds two. The start bit
+is the header. Commands carry two ghost fields that the hardware does not
+have: the initiator's reset count at push, and the set of nodes that applied
+the command. Node 0 is the only node that resets, which stands for any single
+node because the ring is rotationally symmetric. A reset node loses its
+receive buffer, partial command, engine, forwarding register, queue and
+outstanding list, restarts SUBMIT_SEQ at 0 and sends a purge marker. Timeouts
+of commands and of markers are free events, allowed only while the command or
+marker is outstanding.
+
+Each configuration adds a few things:
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - size
+     - events
+     - states
+     - time
+   * - ``ring_reset``
+     - 3 nodes, nodes 0 and 1 push 2 commands each, node 2 only forwards
+     - 2 resets of node 0, 1 marker timeout per reset, command timeouts,
+       software acknowledges
+     - 11,620,687
+     - 80 s
+   * - ``ring_traffic``
+     - 2 nodes, endless pushes with up to 3 outstanding per node, endless
+       fences
+     - none (no reset, no timeout)
+     - 4,232,880
+     - 72 s
+   * - ``ring_hold``
+     - 3 nodes, nodes 1 and 2 push 1 command and issue 1 fence each
+     - node 0 reset once and held in reset for good, command timeouts
+     - 90,480
+     - under 1 s
+
+Times are wall-clock on an eight-thread machine, as printed by ``make model``,
+which takes about three minutes in all with compilation.
+
+What the ring model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every arrival has a defined action in every state: a start flit during a
+partial command, page flits with no header, an own marker that is not the
+last one sent and an own return that is not outstanding are dropped, as the
+rules below say. Anything else that a state does not expect stops the run (a
+return that overtakes a queued command, a forwarding register that is busy
+when the engine finishes, a timed-out queued command that is not at the head
+of the queue). The checks are:
+
+* A command retired as successful carries the applied mark of every node,
+  its initiator included. Because a node in reset clears its whole TLB, a node
+  that was reset while the command was past it also counts as clean, so the
+  stronger statement holds: a successful return means the command was applied
+  at every node of the ring.
+* A return is taken only for the command that it belongs to (same initiator
+  incarnation and sequence number). This is the check that no stale return
+  retires a new command after a reset and that no command retires early.
+* A return that skips an older outstanding command skips only a command that
+  the model marked as lost at a reset node, so commands of one initiator
+  return in order. COMPLETE_SEQ moves in order, stops at a failed command and
+  never moves over a lost command as done.
+* No deadlock: every state has a successor, except the final state in which
+  every command is retired and every fence is done (``ring_hold`` also allows
+  a final state with node 0 held). In ``ring_traffic`` the ring can fill, so
+  this is the case the design review's DR-7 is about.
+* The ring is never full. With the engine busy only while the forwarding
+  register is empty (also checked), a node holds at most three commands, and
+  the injection rule keeps the ring total below three per node. That bound is
+  the deadlock argument for any ring size: if some forwarding register is
+  empty, its node can start or its upstream can send, and if every one is
+  full, some receive buffer has a free place.
+* Waits are checked with counters in the state, as invariants. A ring command
+  at the head of the receive buffer is overtaken by at most three local
+  commands (the outstanding limit of ``ring_traffic``), and a waiting fence by
+  at most one command.
+* A Rumur liveness property (from every reachable state some state is
+  reachable where it holds, without fairness): every fence finishes and every
+  queue empties, except at a node held in reset. In ``ring_hold`` this
+  includes the fence of node 2, whose downstream neighbour is held in reset.
+
+Findings
+~~~~~~~~
+
+**A purge marker from before a reset ended the next purge.** The node resets,
+sends marker 0, times out on it (the marker was slow, not lost), sends marker
+1, and ends its purge when marker 0 returns. It starts command A (sequence 0)
+behind marker 1 and resets again. After this second reset it queues command B,
+which is sequence 0 again. Marker 1 now returns and ends the new purge, B is
+started, and A's return retires B before nodes 1 and 2 applied it. The fix,
+now in the model: a marker carries the number of markers sent since the reset
+in its sequence field, and the purge ends only on the return of the last
+marker sent. Earlier markers are dropped. A node then never starts a command
+while one of its markers is still on the ring, so a marker that survives into
+the next incarnation is ahead of that incarnation's commands and behind all
+older ones, and ending the purge on it is safe. Test case
+``model_ring_stale_marker``.
+
+**Injection is not bounded under sustained traffic.** On two nodes, node 0
+keeps three commands in flight and node 1's receive buffer is full every time
+its engine and forwarding register become free, so node 1's local command
+never starts. With sixteen nodes the same happens to a node downstream of
+a busy stretch of the ring. Any rule that lets a local command start with a
+full receive buffer breaks the bound above and can fill the ring, so the
+injection rule stays as it is. The specification must say that sustained
+traffic from other nodes can postpone a local command without bound, and the
+command timeout counts from the push, so such a command ends as failed instead
+of hanging. A bounded wait would need a fairness signal on the ring (for
+example a bit in the header that asks upstream nodes to stop injecting until
+the starved node has injected), which is not modelled. ``ring_traffic`` checks
+the injection counter only when ``CHECK_INJECT_WAIT`` is set, and with it set
+the run fails after 589,646 states. Test case ``model_ring_injection_starvation``.
+
+**A fence that waits for the forwarding register hangs behind a held
+neighbour.** With the fence under the same start rule as ring and queue
+commands (engine and forwarding register free), node 2's fence never starts
+while node 0 is held in reset and node 2's forwarding register holds a
+command. The specified rule (a fence starts whenever the engine is idle)
+passes. Test case ``model_ring_fence_held_downstream``.
+
+What the ring model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Command contents. Every command covers every node's entries, so the model
+  checks the order and completeness of invalidation, not the match rules.
+* Rings of more than three nodes, resets at more than one node, and commands
+  of node 2 in ``ring_reset``. With node 1 and node 2 pushing one command each
+  instead, ``ring_reset`` passed at 28,748,256 states but took between 250 s
+  and 315 s, too close to the five-minute limit. An earlier version with all
+  three nodes pushing two commands passed 120 million states in ten minutes
+  without finishing.
+* Sequence number wrap with stale returns. ``ring_traffic`` wraps sequence
+  numbers but has no timeouts, so no stale return exists there. A 16-bit
+  SUBMIT_SEQ could alias only if a command stalled on the ring for 65,536 later
+  pushes of its initiator, which needs repeated resets in between.
+* Time. Timeouts are free events, so the model covers every TIMEOUT value
+  including one that is too short. Cycle counts (300 and 5,000 cycles) are
+  not checked here.
+* The queue depth of four, which only adds states of the same kind.
+
+Pipeline model
+--------------
+
+The pipeline model is synchronous: one rule firing is one clock cycle, and the
+rule computes the next state from a copy of the current one, so every register
+updates at the same edge. The inputs of a cycle (an L1 request, L1 response
+ready, which R beat returns, which walk gets the step datapath, a software PTE
+write, the command and the L1 invalidate acknowledge) are rule parameters,
+so the checker tries every combination in every cycle.
+
+It contains one page P and its PTE, whose value goes from old to new when
+software writes it. The command, which covers P, can arrive only after that
+write. The tables are:
+
+* the three lookup stages (stage 1 register, stage 2 register, response
+  register as the response slot),
+* one range entry (compare and select in stage 1, value carried to stage 2)
+  and one page-TLB entry (SRAM read in stage 1, compared in stage 2),
+* two outstanding-request slots and one L1 response port with backpressure,
+  lowest slot first,
+* two walk slots with epoch, restart mark and attached slots, one shared step
+  datapath (start, issue, PTE return) that may also be busy with a walk for
+  another page,
+* the one-entry fill queue and the range walker (one read, fill if its epoch
+  is current),
+* the shootdown engine with the five steps of the architecture, and the L1's
+  own copy of P, which the L1 invalidate clears.
+
+It has 3,579 states and runs in about a second.
+
+What the pipeline model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Ordering: no response with the old translation is accepted by the L1 once
+  the L1 invalidate has been raised, and after the command completes neither
+  the L1 copy nor the page-TLB or range entry holds the old translation.
+* No fill (page or range) from a walk or search that started before the bump
+  is written in the bump cycle or later. This uses a ghost flag set at walk
+  start, not the epoch, so it does not rely on the mechanism it checks.
+* Every request gets exactly one response: a waiting slot is attached to
+  exactly one walk, a walk answers only slots that wait for it, and (liveness)
+  from every state all slots can become free again.
+* No deadlock: the command can always complete (liveness).
+
+Each tie-break and wait of the specified design is a constant in
+``pipeline.m``. Flipping any one of them fails a check within a dozen cycles,
+and these traces are the directed test cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule flipped
+     - failing check
+     - test case
+   * - an answer beats the restart mark in the same cycle
+     - old translation accepted after the L1 invalidate
+     - ``model_pipe_mark_vs_answer``
+   * - the L1 invalidate does not wait for responses produced before the bump
+     - old translation accepted after the L1 invalidate
+     - ``model_pipe_pre_bump_response``
+   * - a fill beats the bump in the same cycle
+     - fill from a walk started before the bump landed after it
+     - ``model_pipe_bump_vs_fill``
+   * - a miss joins a walk in the cycle that walk answers
+     - a waiting slot belongs to no walk, so its request is never answered
+     - ``model_pipe_join_answering_walk``
+
+A fill that beats the bump does not by itself break the ordering rule in this
+model, because step 3 starts after the bump cycle and invalidates the entry
+again. It does break the stated invariant, and a page-TLB scan that has already
+passed the fill's row would miss it.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* More than one command per run, so the epoch never wraps (the wrap assertion
+  is there but cannot fire).
+* Page sizes, nested walks, walk caches and the permission checks of joined
+  slots. The walk is one read.
+* Pages that the command does not cover. Every walk is covered and marked.
+* The page-TLB scan. Step 3 is one probe cycle that uses the SRAM port.
+
+Decisions for the specification
+-------------------------------
+
+The models needed these rules, which the interface and architecture
+documents must state.
+
+Ring node:
+
+#. A node refuses flits from upstream only when its receive buffer holds two
+   complete commands. A command still arriving is built in the free place.
+#. A local command or a purge marker may start when the engine is idle, the
+   forwarding register is empty and the receive buffer holds at most one
+   command, counting one still arriving. It then goes ahead of the command at
+   the head of the receive buffer.
+#. A ring command starts only from the head of the receive buffer, and only
+   when the engine is idle and the forwarding register is empty. So the engine
+   is busy only while the forwarding register is empty, and a node holds at
+   most three commands.
+#. A fence starts whenever the engine is idle, whatever the forwarding
+   register and the ring hold. When a fence and a ring or local command are
+   both ready, they alternate.
+#. A returning command of the node's own is retired from the head of the
+   receive buffer without using the engine or the forwarding register.
+#. Another node's purge marker passes through in order: it moves from the head
+   of the receive buffer to the forwarding register only when the engine is
+   idle, and it applies nothing.
+#. A start flit that arrives while a command is partly received drops the
+   partial command. Page flits that arrive with no partial command are
+   accepted and dropped.
+#. The purge marker carries the number of markers sent since the reset. The
+   purge ends only when the last marker sent returns, and other returning
+   markers of the node are dropped. While purging, the node accepts pushes and
+   queues them but starts none, and it drops every returning command with its
+   own ID.
+#. TIMEOUT counts from the push, so a queued command can time out. A command
+   that times out in the queue is removed and never sent. One that times out
+   on the ring keeps travelling, and its return is dropped because its
+   sequence number is no longer outstanding. Commands of one initiator time
+   out oldest first.
+#. A return whose sequence number is outstanding retires every older
+   outstanding command as failed first and then itself as successful. A return
+   whose sequence number is not outstanding is dropped.
+#. COMPLETE_SEQ stops at a failed command, with the error bit set, until
+   software acknowledges the failure. While it is stopped it names the failed
+   command.
+#. A reset of the node ends a fence that is in the engine without a done
+   pulse, along with every command it holds.
+#. Sustained traffic from other nodes can postpone a local command without
+   bound. The timeout then retires it as failed.
+
+Fill and shootdown pipeline:
+
+#. A restart mark and a walk answer in the same cycle resolve for the mark,
+   and a walk that restarts in the bump cycle takes the new epoch and is not
+   marked again.
+#. A bump and a page or range fill in the same cycle resolve for the bump.
+#. A miss in stage 2 does not join a walk that answers in the same cycle. It
+   starts a new walk.
+#. Step 1 ends when the stage 1 and stage 2 registers are empty and no fill is
+   written in that cycle. A fill still queued is left to the epoch check.
+#. The responses produced before the bump are those held in response slots at
+   the start of the bump cycle and not accepted in it. The L1 invalidate is
+   raised only after all of them are accepted.
+#. A queued fill keeps the front end from accepting a request, so the next
+   cycle has no stage 1 SRAM read and the fill can write. The shootdown probe
+   has the SRAM port before the fill.
+#. A walk takes the epoch when it starts, so a walk that has not issued its
+   read at the bump is still marked.

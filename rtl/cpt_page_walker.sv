@@ -9,36 +9,44 @@
 module cpt_page_walker
   import cpt_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
     // The modes are the front end's and the range roots the range walker's
     /* verilator lint_off UNUSEDSIGNAL */
-    input  context_t                      lookup_snapshot,
+    input  context_t                                 lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          lookup_walker_req_valid,
-    output logic                          walker_lookup_req_ready,
-    input  walk_req_t                     lookup_walker_req,
-    output logic                          walker_lookup_ans_valid,
-    output logic         [ NUM_SLOTS-1:0] walker_lookup_ans_slots,
-    output walk_result_t                  walker_lookup_ans,
-    output logic                          walker_lookup_idle,
-    output logic                          walker_ptlb_fill_valid,
-    input  logic                          ptlb_walker_fill_ready,
-    output fill_t                         walker_ptlb_fill,
-    output logic                          walker_axi_req_valid,
-    input  logic                          axi_walker_req_ready,
-    output logic         [    WALK_W-1:0] walker_axi_req_walk,
-    output logic         [      PA_W-1:0] walker_axi_req_addr,
-    input  logic                          axi_walker_resp_valid,
-    input  logic         [    WALK_W-1:0] axi_walker_resp_walk,
-    input  logic         [AXI_DATA_W-1:0] axi_walker_resp_data,
-    input  logic                          axi_walker_resp_err,
-    output logic         [ NUM_WALKS-1:0] walker_axi_active,
-    input  logic                          sd_walker_bump,
-    input  cmd_t                          sd_walker_cmd,
-    output logic         [   EPOCH_W-1:0] walker_epoch,
-    output logic                          walker_rwalk_trigger_valid,
-    output fill_t                         walker_rwalk_trigger
+    input  logic                                     lookup_walker_req_valid,
+    output logic                                     walker_lookup_req_ready,
+    input  walk_req_t                                lookup_walker_req,
+    output logic                                     walker_lookup_ans_valid,
+    output logic         [ NUM_SLOTS-1:0]            walker_lookup_ans_slots,
+    output walk_result_t                             walker_lookup_ans,
+    output logic                                     walker_lookup_idle,
+    output logic                                     walker_ptlb_fill_valid,
+    input  logic                                     ptlb_walker_fill_ready,
+    output fill_t                                    walker_ptlb_fill,
+    output logic                                     walker_axi_req_valid,
+    input  logic                                     axi_walker_req_ready,
+    output logic         [    WALK_W-1:0]            walker_axi_req_walk,
+    output logic         [      PA_W-1:0]            walker_axi_req_addr,
+    input  logic                                     axi_walker_resp_valid,
+    input  logic         [    WALK_W-1:0]            axi_walker_resp_walk,
+    input  logic         [AXI_DATA_W-1:0]            axi_walker_resp_data,
+    input  logic                                     axi_walker_resp_err,
+    output logic         [ NUM_WALKS-1:0]            walker_axi_active,
+    input  logic                                     sd_walker_bump,
+    input  cmd_t                                     sd_walker_cmd,
+    output logic         [   EPOCH_W-1:0]            walker_epoch,
+    output logic                                     walker_rwalk_trigger_valid,
+    output fill_t                                    walker_rwalk_trigger,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [           1:0]            ctx_cur_valid,
+    input  logic         [           1:0][CTX_W-1:0] ctx_cur_idx,
+    input  logic                                     ctx_evict_valid,
+    input  logic         [     CTX_W-1:0]            ctx_evict_idx,
+    input  logic                                     sd_walker_wc_inv_valid,
+    input  logic         [   NUM_CTX-1:0]            sd_walker_wc_inv_ctx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A command covers walks within its span widened to 512 GiB boundaries

@@ -278,7 +278,13 @@ module cpt_top
     .sd_walker_cmd              (sd_walker_cmd),
     .walker_epoch               (walker_epoch),
     .walker_rwalk_trigger_valid (walker_rwalk_trigger_valid),
-    .walker_rwalk_trigger       (walker_rwalk_trigger)
+    .walker_rwalk_trigger       (walker_rwalk_trigger),
+    .ctx_cur_valid              (ctx_cur_valid),
+    .ctx_cur_idx                (ctx_cur_idx),
+    .ctx_evict_valid            (ctx_evict_valid),
+    .ctx_evict_idx              (ctx_evict_idx),
+    .sd_walker_wc_inv_valid     ('0),
+    .sd_walker_wc_inv_ctx       ('0)
   );
 
   // AXI read master

@@ -38,6 +38,12 @@ module tb_page_walker;
   logic [EPOCH_W-1:0] walker_epoch;
   logic walker_rwalk_trigger_valid;
   fill_t walker_rwalk_trigger;
+  logic [1:0] ctx_cur_valid;
+  logic [1:0][CTX_W-1:0] ctx_cur_idx;
+  logic ctx_evict_valid;
+  logic [CTX_W-1:0] ctx_evict_idx;
+  logic sd_walker_wc_inv_valid;
+  logic [NUM_CTX-1:0] sd_walker_wc_inv_ctx;
   logic rwalk_axi_req_valid;
   logic axi_rwalk_req_ready;
   logic [PA_W-1:0] rwalk_axi_req_addr;
@@ -90,8 +96,22 @@ module tb_page_walker;
       .sd_walker_cmd             (sd_walker_cmd),
       .walker_epoch              (walker_epoch),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
-      .walker_rwalk_trigger      (walker_rwalk_trigger)
+      .walker_rwalk_trigger      (walker_rwalk_trigger),
+      .ctx_cur_valid             (ctx_cur_valid),
+      .ctx_cur_idx               (ctx_cur_idx),
+      .ctx_evict_valid           (ctx_evict_valid),
+      .ctx_evict_idx             (ctx_evict_idx),
+      .sd_walker_wc_inv_valid    (sd_walker_wc_inv_valid),
+      .sd_walker_wc_inv_ctx      (sd_walker_wc_inv_ctx)
   );
+
+  // Context indices are not used by the walker yet
+  assign ctx_cur_valid = '0;
+  assign ctx_cur_idx = '0;
+  assign ctx_evict_valid = 1'b0;
+  assign ctx_evict_idx = '0;
+  assign sd_walker_wc_inv_valid = 1'b0;
+  assign sd_walker_wc_inv_ctx = '0;
 
   cpt_axi_read u_axi_read (
       .clk                  (clk),

@@ -503,7 +503,7 @@ A fence is accepted only while no other fence is in progress. ``fence_done`` pul
 Completion and the ordering rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A command is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before it started has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
+A command starts by holding the front end until the lookup pipeline is empty and no fill is being written, and then bumps the epoch. It is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before the bump has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. A response counts as produced before the bump when it is held in a response slot at the start of the bump cycle and not accepted in that cycle. The L1 invalidate is raised only after all of those have been accepted. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
 
 The L1 invalidate carries the command. For INV_RANGE and INV_ASID the span is widened to 512 GiB boundaries (first_page rounded down, last_page rounded up to a multiple of 2^27 pages), because an L1 can hold a 4 KiB or 1 GiB piece of a larger leaf that the command names elsewhere. An L1 drops every entry that the widened command covers: for G-stage commands, every entry with V=1 of the VMID.
 
@@ -649,9 +649,17 @@ Nodes form a unidirectional ring. Each link carries one 64-bit flit per cycle wi
 
 The second and third flits carry first_page and last_page in bits 37:0, with the other bits zero.
 
-A node refuses flits from upstream only when its receive buffer, which holds two commands, is full. A node applies a ring command, then moves it to a forwarding register and sends it downstream, so a command that reaches its initiator again has been applied at every node. The initiator retires it without applying it. A command from the local queue is applied locally first and then forwarded. It may start when the engine and the forwarding register are free and the receive buffer holds at most one command, and it goes ahead of ring commands then. Fences use the engine whenever it is free, so a node whose downstream neighbour is held in reset still completes its own fences. Commands from one initiator stay in order, because every node is first-in first-out. A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
+Each node holds at most three commands: two in its receive buffer, and one either in the shootdown engine or in the forwarding register that feeds the downstream link. A node refuses flits from upstream only when its receive buffer holds two complete commands. A command that is still arriving is built in the free place.
 
-After reset a node sends a purge marker, starts none of its own commands until the marker returns, and drops every returning command that carries its own ID until then. A marker that has not returned within TIMEOUT cycles is sent again. Commands from two initiators may cross on the ring, and each node applies them in the order they reach it. Both complete everywhere.
+A ring command starts from the head of the receive buffer when the engine is idle and the forwarding register is empty. The node applies it, moves it to the forwarding register and sends it downstream, so a command that reaches its initiator again has been applied at every node. A command of the node's own that returns is retired straight from the head of the receive buffer, without the engine. A command from the local queue is applied locally first and then forwarded. It may start when the engine is idle, the forwarding register is empty and the receive buffer holds at most one command (counting one still arriving), and it then goes ahead of the command at the head of the receive buffer. These rules keep fewer than three commands per node on the ring, so the ring never fills and cannot deadlock. Commands from one initiator stay in order, because every node is first-in first-out. Commands from two initiators may cross on the ring, and each node applies them in the order they reach it. Both complete everywhere.
+
+Fences use the engine whenever it is idle, whatever the ring holds, so a node whose downstream neighbour is held in reset still completes its own fences. When a fence and a ring or local command are both ready, they take turns.
+
+At most four commands of one node are outstanding on the ring at a time, and four more wait in the queue. Note that sustained traffic from other nodes can keep a node's receive buffer full and so postpone its local commands without bound. TIMEOUT counts from the push, so such a command ends as failed rather than hanging. A command that times out in the queue is removed and never sent. One that times out on the ring keeps travelling, and its return is dropped because its sequence number is no longer outstanding. Commands of one initiator time out oldest first.
+
+A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
+
+After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since the reset. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
 
 The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
 
@@ -688,7 +696,7 @@ Where requests meet
      - Outcome
    * - two ports, same page, both miss
      - one walk, both requests attached, each answered with its own permission check, in either order
-   * - a miss on a page whose walk has already answered
+   * - a miss on a page whose walk answers in the same cycle or has already answered
      - a new walk, or a hit if the fill has been written
    * - a hit and a fill on the same set
      - the lookup sees the old or the new contents, both of them translations of the same memory

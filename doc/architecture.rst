@@ -388,9 +388,23 @@ their initiators see them fail. After reset a node sends a purge marker around
 the ring. Until the marker returns it starts none of its own commands and drops
 every returning command that carries its own ID. Because every node is
 first-in first-out, all commands from before the reset arrive ahead of the
-marker. A lost marker is sent again on timeout. The Murphi ring model
-(``make model``, run outside CI) describes these rules at the smallest size at
-which commands collide.
+marker. A lost marker is sent again on timeout, and here the ring model found
+a trap: a marker that was only slow, not lost, can come back after the node
+has been reset a second time and end the new purge early, so an old command's
+return then retires a new command with the same sequence number. Markers
+therefore carry their count since the reset, and only the last one sent ends
+the purge.
+
+The model also showed that the injection rule cannot bound a local command's
+wait. A node whose receive buffer is refilled every time its engine frees up
+never gets to inject, and any rule that lets it inject into a full buffer can
+fill the ring. We accept this: TIMEOUT counts from the push, so a starved
+command fails and software sees it. A fair bound would need a request bit on
+the ring that holds upstream injection back, which we have not built.
+
+The Murphi models (``make model``, outside CI) check these rules at the
+smallest sizes at which commands collide. doc/models.rst says what they
+contain, what they leave out and what they found.
 
 Reset
 -----

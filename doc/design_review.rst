@@ -94,9 +94,10 @@ not exist yet.
        command starts only when the engine is free and the buffer holds at
        most one command, and then goes ahead of ring commands, so each
        injection leaves a free place on the ring.
-     - Ring model (``make model``: deadlock freedom, bounded waiting). Not
-       built yet: cpt_ring_node. Planned test ``ring_saturate`` on the
-       16-node ring testbench.
+     - Ring model run ``ring_traffic`` (``make model``): no deadlock and
+       never more than three commands per node. Its bounded-injection check
+       fails (see MF-2). Not built yet: cpt_ring_node. Planned test
+       ``ring_saturate`` on the 16-node ring testbench.
    * - DR-8
      - Node X sends two of the three flits of command K and is reset. Its
        next header was taken as K's last page, and every later command
@@ -108,8 +109,9 @@ not exist yet.
        when a start flit arrives. After reset a node sends a purge marker,
        starts none of its own commands until the marker returns, and drops
        returning commands with its own ID until then.
-     - Ring model with node reset (``make model``). Not built yet:
-       cpt_ring_node. Planned test ``ring_node_reset``.
+     - Ring model run ``ring_reset`` (``make model``): framing after a
+       reset, no stale return taken for a new command. It found MF-1. Not
+       built yet: cpt_ring_node. Planned test ``ring_node_reset``.
    * - DR-9
      - A nested walk is restarted by an INV_GPA during its last read, and the
        same command flushes the walk caches, so the retry needs 24 more
@@ -220,8 +222,9 @@ not exist yet.
      - A return that skips an older outstanding command first retires the
        older one as failed. COMPLETE_SEQ stays below a failed command until
        software acknowledges the failure.
-     - Ring model (``make model``). Not built yet: cpt_ring_node, cpt_regs.
-       Planned test ``complete_seq_lost``.
+     - Ring model run ``ring_reset`` (``make model``): a lost command always
+       ends as failed. Not built yet: cpt_ring_node, cpt_regs. Planned test
+       ``complete_seq_lost``.
    * - SR-6
      - A downstream node is held in reset. A finished ring command that
        cannot be forwarded stays in the engine, so the local core's fences
@@ -230,5 +233,29 @@ not exist yet.
      - Finished commands move to a separate forwarding register. Ring and
        queue commands start only when it is free, and fences use the engine
        whenever the engine is free.
-     - Ring model (``make model``). Not built yet: cpt_ring_node,
-       cpt_shootdown. Planned test ``fence_ring_held``.
+     - Ring model run ``ring_hold`` (``make model``), case
+       dv/tests/cases/model_ring_fence_held_downstream.txt. Not built yet:
+       cpt_ring_node, cpt_shootdown. Planned test ``fence_ring_held``.
+   * - MF-1
+     - Found by the ring model. A node resets and sends a purge marker that
+       is slow, times out and sends a second one, ends its purge on the
+       first, starts command A and resets again. The second marker then ends
+       the new purge, and A's return retires the new command B, which has
+       the same sequence number, before the other nodes applied it.
+     - data corruption
+     - Markers carry their count since the reset, and only the last one
+       sent ends the purge.
+     - Ring model run ``ring_reset`` (``make model``), case
+       dv/tests/cases/model_ring_stale_marker.txt. Not built yet:
+       cpt_ring_node.
+   * - MF-2
+     - Found by the ring model. Under sustained traffic a node's receive
+       buffer is full every time its engine frees up, so its local command
+       never starts.
+     - hang of one queued command
+     - None that keeps the ring from filling. TIMEOUT counts from the push,
+       so the command fails and software sees it. A fairness bit on the ring
+       was not built.
+     - Ring model run ``ring_traffic`` with ``CHECK_INJECT_WAIT`` (fails, as
+       expected), case dv/tests/cases/model_ring_injection_starvation.txt.
+       Listed in doc/known_issues.rst.

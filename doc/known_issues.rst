@@ -10,7 +10,8 @@ Features not built yet
 - The walk caches exist as a unit (``cpt_walk_cache``, tested by ``dv/unit/walk_cache``) but the page walker does not use them yet, so every walk makes all its reads.
 - The range TLB exists as a unit (``cpt_range_tlb``, tested by ``dv/unit/range_tlb``) but is not wired into the top level, because the range walker that fills it is not built. Range hits never occur.
 - The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
-- The Murphi counterexample cases in ``dv/tests/cases/`` cannot run yet, because the shootdown engine and the ring node they drive do not exist.
+- The model counterexample cases in ``dv/tests/cases/`` (``model_ring_*`` and ``model_pipe_*``) do not run in any testbench yet, because the shootdown engine and the ring node they drive are not in the top level.
+- A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
 - The confirmation of the model's Sv48 and Sv48x4 translations on a RISC-V simulator has not been written.
 - ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not exist yet.
 

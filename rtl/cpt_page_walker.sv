@@ -1,10 +1,13 @@
 // Page walker
 //
 // Four walk slots share one step datapath that serves one event per cycle: a
-// PTE return, which cannot wait, or else the start of a slot. A slot reads one
-// PTE at a time through the AXI master and ends by answering every front-end
-// slot attached to it and queuing one fill. A shootdown bump marks covered
-// walks, and a marked walk restarts with the new epoch instead of answering.
+// PTE return, which cannot wait, or else the start of a slot or a G-stage leaf
+// replayed from the walk cache. A slot reads one PTE at a time through the AXI
+// master and ends by answering every front-end slot attached to it and queuing
+// one fill. Before each stage-1 walk and each G-stage translation the event
+// probes the walk caches, and the hit is applied to the slot one cycle later.
+// A shootdown bump marks covered walks, and a marked walk restarts with the
+// new epoch instead of answering.
 
 module cpt_page_walker
   import cpt_pkg::*;
@@ -39,24 +42,28 @@ module cpt_page_walker
     output logic         [   EPOCH_W-1:0]            walker_epoch,
     output logic                                     walker_rwalk_trigger_valid,
     output fill_t                                    walker_rwalk_trigger,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [           1:0]            ctx_cur_valid,
     input  logic         [           1:0][CTX_W-1:0] ctx_cur_idx,
     input  logic                                     ctx_evict_valid,
     input  logic         [     CTX_W-1:0]            ctx_evict_idx,
     input  logic                                     sd_walker_wc_inv_valid,
     input  logic         [   NUM_CTX-1:0]            sd_walker_wc_inv_ctx
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A command covers walks within its span widened to 512 GiB boundaries
   localparam int unsigned TERA_PAGE_SHIFT = 27;
 
-  typedef enum logic [1:0] {
+  // G-stage cache payload: next table or leaf PPN, leaf bits (zero for a
+  // pointer) and the level of the entry
+  localparam int unsigned G_CACHE_W = PPN_W + $bits(pte_perm_t) + $bits(page_size_e);
+
+  typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_START,
     WALK_ISSUE,
-    WALK_WAIT
+    WALK_WAIT,
+    WALK_PROBE,
+    WALK_REPLAY
   } walk_state_e;
 
   typedef struct packed {
@@ -64,15 +71,24 @@ module cpt_page_walker
     logic [PN_W-1:0] page;
   } walk_key_t;
 
+  typedef struct packed {
+    logic [PPN_W-1:0] ppn;
+    pte_perm_t        perm;
+    page_size_e       size;
+  } g_cache_data_t;
+
   // Two-dimensional walk position: stage-1 level, G-stage level, the GPA under
-  // G-stage translation and whether that translation is implicit
+  // G-stage translation, whether that translation is implicit, and the VS leaf
+  // bits while the final GPA is translated
   typedef struct packed {
     logic [EPOCH_W-1:0] epoch;
     logic [PA_W-1:0]    pte_addr;
+    logic               g_active;
     logic [LEVEL_W-1:0] s1_level;
     logic [LEVEL_W-1:0] g_level;
     logic [PN_W-1:0]    gpa;
     logic               implicit_access;
+    pte_perm_t          s1_perm;
   } walk_pos_t;
 
   walk_state_e [NUM_WALKS-1:0] walk_state_q;
@@ -102,27 +118,70 @@ module cpt_page_walker
   logic [WALK_W-1:0] start_walk;
   logic event_valid;
   logic event_start;
+  logic event_replay;
+  logic [AXI_DATA_W-1:0] event_pte;
+  logic event_err;
   logic [WALK_W-1:0] event_walk;
   logic [NUM_WALKS-1:0] event_onehot;
   logic event_marked;
   logic event_virt;
   logic [PPN_W-1:0] event_root_ppn;
+  logic event_ctx_valid;
+  logic [CTX_W-1:0] event_ctx;
+  logic event_current;
+  logic event_continue;
+  logic event_probe;
   logic [ASID_W-1:0] event_asid;
   logic [VMID_W-1:0] event_vmid;
   logic answer_fire;
   logic restart;
   logic [NUM_WALKS-1:0] pos_write;
   walk_pos_t pos_new;
+  walk_pos_t [NUM_WALKS-1:0] pos_in;
 
   logic step_issue;
+  logic step_probe_s1;
+  logic step_probe_g;
   logic [PA_W-1:0] step_pte_addr;
+  logic step_g_active;
   logic [LEVEL_W-1:0] step_s1_level;
   logic [LEVEL_W-1:0] step_g_level;
   logic [PN_W-1:0] step_gpa;
   logic step_implicit;
+  pte_perm_t step_s1_perm;
   walk_result_t step_result;
   logic step_fill_valid;
   fill_t step_fill;
+  logic step_s1_cache_fill;
+  logic [LEVEL_W-1:0] step_s1_cache_level;
+  logic [PPN_W-1:0] step_s1_cache_ppn;
+  logic step_g_cache_fill;
+  logic [LEVEL_W-1:0] step_g_cache_level;
+  logic [PPN_W-1:0] step_g_cache_ppn;
+  pte_perm_t step_g_cache_perm;
+
+  logic [PN_W-1:0] s1_cache_page;
+  logic s1_lookup_valid;
+  logic g_lookup_valid;
+  logic s1_fill_valid;
+  logic g_fill_valid;
+  g_cache_data_t g_fill_data;
+  logic s1_cache_hit;
+  logic [LEVEL_W-1:0] s1_cache_hit_level;
+  logic [PPN_W-1:0] s1_cache_hit_ppn;
+  logic g_cache_hit;
+  logic [LEVEL_W-1:0] g_cache_hit_level;
+  g_cache_data_t g_cache_hit_data;
+  logic probe_valid_q;
+  logic probe_s1_q;
+  logic probe_g_q;
+  logic [WALK_W-1:0] probe_walk_q;
+  logic probe_s1_hit;
+  logic probe_g_hit;
+  logic probe_g_leaf;
+  logic [LEVEL_W-1:0] probe_next_level;
+  walk_pos_t probe_pos;
+  walk_state_e probe_state;
 
   logic [NUM_WALKS-1:0] issue_want;
   logic issue_lock_q;
@@ -217,26 +276,42 @@ module cpt_page_walker
     end
   end
 
-  // Event choice: a PTE return has no ready, so it always wins
+  // Event choice: a PTE return has no ready, so it always wins. Starts and
+  // replays share the lower priority, lowest slot first.
   always_comb begin
     start_walk = '0;
     for (int w = NUM_WALKS - 1; w >= 0; w--) begin
-      if (walk_state_q[w] == WALK_START) start_walk = WALK_W'(w);
+      if (walk_state_q[w] inside {WALK_START, WALK_REPLAY}) start_walk = WALK_W'(w);
     end
   end
 
   always_comb begin
     start_any = 1'b0;
     for (int w = 0; w < NUM_WALKS; w++) begin
-      start_any |= walk_state_q[w] == WALK_START;
+      start_any |= walk_state_q[w] inside {WALK_START, WALK_REPLAY};
     end
   end
 
-  assign event_valid = axi_walker_resp_valid | start_any;
-  assign event_start = !axi_walker_resp_valid;
-  assign event_walk = axi_walker_resp_valid ? axi_walker_resp_walk : start_walk;
+  assign event_valid  = axi_walker_resp_valid | start_any;
+  assign event_walk   = axi_walker_resp_valid ? axi_walker_resp_walk : start_walk;
+  assign event_start  = !axi_walker_resp_valid & (walk_state_q[start_walk] == WALK_START);
+  assign event_replay = !axi_walker_resp_valid & (walk_state_q[start_walk] == WALK_REPLAY);
   assign event_onehot = event_valid ? (NUM_WALKS'(1) << event_walk) : '0;
   assign event_marked = walk_mark_q[event_walk] | walk_covered[event_walk];
+
+  // A replayed G-stage leaf is rebuilt as a valid PTE from the slot, which
+  // holds its PPN and bits in the PTE address field while it has no read.
+  always_comb begin
+    event_pte = axi_walker_resp_data;
+    event_err = axi_walker_resp_err;
+    if (!axi_walker_resp_valid) begin
+      event_pte = '0;
+      event_pte[10+:PPN_W] = walk_pos_q[event_walk].pte_addr[$bits(pte_perm_t)+:PPN_W];
+      event_pte[1+:$bits(pte_perm_t)] = walk_pos_q[event_walk].pte_addr[$bits(pte_perm_t)-1:0];
+      event_pte[0] = 1'b1;
+      event_err = 1'b0;
+    end
+  end
 
   // Step datapath
   assign event_virt = walk_key_q[event_walk].xlate != XLATE_S;
@@ -245,29 +320,159 @@ module cpt_page_walker
   assign event_vmid = event_virt ? lookup_snapshot.hgatp.vmid : '0;
 
   cpt_walk_step u_step (
-      .step_start     (event_start),
-      .walk_root_ppn  (event_root_ppn),
-      .walk_asid      (event_asid),
-      .walk_vmid      (event_vmid),
-      .walk_xlate     (walk_key_q[event_walk].xlate),
-      .walk_page      (walk_key_q[event_walk].page),
-      .walk_epoch     (walk_pos_q[event_walk].epoch),
-      .walk_s1_level  (walk_pos_q[event_walk].s1_level),
-      .walk_g_level   (walk_pos_q[event_walk].g_level),
-      .walk_gpa       (walk_pos_q[event_walk].gpa),
-      .walk_implicit  (walk_pos_q[event_walk].implicit_access),
-      .pte_data       (axi_walker_resp_data),
-      .pte_err        (axi_walker_resp_err),
-      .step_issue     (step_issue),
-      .step_pte_addr  (step_pte_addr),
-      .step_s1_level  (step_s1_level),
-      .step_g_level   (step_g_level),
-      .step_gpa       (step_gpa),
-      .step_implicit  (step_implicit),
-      .step_result    (step_result),
-      .step_fill_valid(step_fill_valid),
-      .step_fill      (step_fill)
+      .step_start         (event_start),
+      .step_from_cache    (event_replay),
+      .walk_s1_root_ppn   (event_root_ppn),
+      .walk_g_root_high   (lookup_snapshot.hgatp.ppn[PPN_W-1:2]),
+      .walk_asid          (event_asid),
+      .walk_vmid          (event_vmid),
+      .walk_xlate         (walk_key_q[event_walk].xlate),
+      .walk_page          (walk_key_q[event_walk].page),
+      .walk_epoch         (walk_pos_q[event_walk].epoch),
+      .walk_g_active      (walk_pos_q[event_walk].g_active),
+      .walk_s1_level      (walk_pos_q[event_walk].s1_level),
+      .walk_g_level       (walk_pos_q[event_walk].g_level),
+      .walk_gpa           (walk_pos_q[event_walk].gpa),
+      .walk_implicit      (walk_pos_q[event_walk].implicit_access),
+      .walk_s1_perm       (walk_pos_q[event_walk].s1_perm),
+      .pte_data           (event_pte),
+      .pte_err            (event_err),
+      .step_issue         (step_issue),
+      .step_probe_s1      (step_probe_s1),
+      .step_probe_g       (step_probe_g),
+      .step_pte_addr      (step_pte_addr),
+      .step_g_active      (step_g_active),
+      .step_s1_level      (step_s1_level),
+      .step_g_level       (step_g_level),
+      .step_gpa           (step_gpa),
+      .step_implicit      (step_implicit),
+      .step_s1_perm       (step_s1_perm),
+      .step_result        (step_result),
+      .step_fill_valid    (step_fill_valid),
+      .step_fill          (step_fill),
+      .step_s1_cache_fill (step_s1_cache_fill),
+      .step_s1_cache_level(step_s1_cache_level),
+      .step_s1_cache_ppn  (step_s1_cache_ppn),
+      .step_g_cache_fill  (step_g_cache_fill),
+      .step_g_cache_level (step_g_cache_level),
+      .step_g_cache_ppn   (step_g_cache_ppn),
+      .step_g_cache_perm  (step_g_cache_perm)
   );
+
+  // Walk caches, tagged by the walk's current context. Stage-1 entries of
+  // nested walks hold host tables behind a G-stage translation, so they are
+  // kept apart from VS entries of the same context by the top page bit, which
+  // a VA page never sets.
+  assign event_ctx_valid = ctx_cur_valid[event_virt];
+  assign event_ctx = ctx_cur_idx[event_virt];
+  assign event_current = (walk_pos_q[event_walk].epoch == epoch_q) & !sd_walker_bump;
+  assign event_continue = event_valid & step_issue & !restart;
+  assign event_probe = event_continue & event_ctx_valid & (step_probe_s1 | step_probe_g);
+
+  assign s1_cache_page = {
+    walk_key_q[event_walk].xlate == XLATE_VSG, walk_key_q[event_walk].page[PN_W-2:0]
+  };
+  assign s1_lookup_valid = event_probe & step_probe_s1;
+  assign g_lookup_valid = event_probe & step_probe_g;
+  assign s1_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
+      step_s1_cache_fill;
+  assign g_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
+      step_g_cache_fill;
+
+  assign g_fill_data.ppn = step_g_cache_ppn;
+  assign g_fill_data.perm = step_g_cache_perm;
+  assign g_fill_data.size = page_size_e'(step_g_cache_level);
+
+  cpt_walk_cache #(
+      .ENTRIES(WALK_CACHE_ENTRIES),
+      .DATA_W (PPN_W)
+  ) u_s1_cache (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .walker_wc_lookup_valid(s1_lookup_valid),
+      .walker_wc_lookup_ctx  (event_ctx),
+      .walker_wc_lookup_page (s1_cache_page),
+      .wc_walker_hit         (s1_cache_hit),
+      .wc_walker_hit_level   (s1_cache_hit_level),
+      .wc_walker_hit_data    (s1_cache_hit_ppn),
+      .walker_wc_fill_valid  (s1_fill_valid),
+      .walker_wc_fill_ctx    (event_ctx),
+      .walker_wc_fill_level  (step_s1_cache_level),
+      .walker_wc_fill_page   (s1_cache_page),
+      .walker_wc_fill_data   (step_s1_cache_ppn),
+      .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
+      .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
+      .ctx_evict_valid       (ctx_evict_valid),
+      .ctx_evict_idx         (ctx_evict_idx)
+  );
+
+  cpt_walk_cache #(
+      .ENTRIES(WALK_CACHE_ENTRIES),
+      .DATA_W (G_CACHE_W)
+  ) u_g_cache (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .walker_wc_lookup_valid(g_lookup_valid),
+      .walker_wc_lookup_ctx  (event_ctx),
+      .walker_wc_lookup_page (step_gpa),
+      .wc_walker_hit         (g_cache_hit),
+      .wc_walker_hit_level   (g_cache_hit_level),
+      .wc_walker_hit_data    (g_cache_hit_data),
+      .walker_wc_fill_valid  (g_fill_valid),
+      .walker_wc_fill_ctx    (event_ctx),
+      .walker_wc_fill_level  (step_g_cache_level),
+      .walker_wc_fill_page   (walk_pos_q[event_walk].gpa),
+      .walker_wc_fill_data   (g_fill_data),
+      .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
+      .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
+      .ctx_evict_valid       (ctx_evict_valid),
+      .ctx_evict_idx         (ctx_evict_idx)
+  );
+
+  // Probe result, applied to the slot that probed in the last cycle. That slot
+  // waits in WALK_PROBE, so no event writes its position in this cycle. A
+  // stage-1 hit skips the G-stage translation that was also probed.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      probe_valid_q <= 1'b0;
+      probe_s1_q <= 1'b0;
+      probe_g_q <= 1'b0;
+      probe_walk_q <= '0;
+    end else begin
+      probe_valid_q <= event_probe;
+      if (event_probe) begin
+        probe_s1_q   <= step_probe_s1;
+        probe_g_q    <= step_probe_g;
+        probe_walk_q <= event_walk;
+      end
+    end
+  end
+
+  assign probe_s1_hit = probe_s1_q & s1_cache_hit;
+  assign probe_g_hit  = probe_g_q & g_cache_hit;
+  assign probe_g_leaf = g_cache_hit_data.perm.r | g_cache_hit_data.perm.x;
+
+  always_comb begin
+    probe_pos = walk_pos_q[probe_walk_q];
+    probe_state = WALK_ISSUE;
+    probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
+    if (probe_s1_hit) begin
+      probe_pos.g_active = 1'b0;
+      probe_pos.s1_level = probe_next_level;
+      probe_pos.pte_addr = {
+        s1_cache_hit_ppn, walk_key_q[probe_walk_q].page[probe_next_level*9+:9], 3'b000
+      };
+    end else if (probe_g_hit && probe_g_leaf) begin
+      probe_state = WALK_REPLAY;
+      probe_pos.g_level = LEVEL_W'(g_cache_hit_data.size);
+      probe_pos.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_data.perm});
+    end else if (probe_g_hit) begin
+      probe_pos.g_level = probe_next_level;
+      probe_pos.pte_addr = {
+        g_cache_hit_data.ppn, walk_pos_q[probe_walk_q].gpa[probe_next_level*9+:9], 3'b000
+      };
+    end
+  end
 
   // A mark, also one that arrives in this cycle, turns an answer or a PTE
   // return into a restart. A start event clears it, since the walk has read
@@ -279,14 +484,19 @@ module cpt_page_walker
 
   assign pos_new.epoch = event_start ? epoch_next : walk_pos_q[event_walk].epoch;
   assign pos_new.pte_addr = step_pte_addr;
+  assign pos_new.g_active = step_g_active;
   assign pos_new.s1_level = step_s1_level;
   assign pos_new.g_level = step_g_level;
   assign pos_new.gpa = step_gpa;
   assign pos_new.implicit_access = step_implicit;
+  assign pos_new.s1_perm = step_s1_perm;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKS; w++) begin
-      pos_write[w] = event_onehot[w] & (event_start | (step_issue & !restart));
+      logic probe_here;
+      probe_here = probe_valid_q & (probe_walk_q == WALK_W'(w));
+      pos_write[w] = (event_onehot[w] & (event_start | (step_issue & !restart))) | probe_here;
+      pos_in[w] = probe_here ? probe_pos : pos_new;
     end
   end
 
@@ -343,6 +553,9 @@ module cpt_page_walker
       if (issue_fire && issue_walk == WALK_W'(w)) begin
         walk_state_d[w] = WALK_WAIT;
       end
+      if (probe_valid_q && probe_walk_q == WALK_W'(w)) begin
+        walk_state_d[w] = probe_state;
+      end
       if (event_onehot[w]) begin
         if (event_start) begin
           walk_mark_d[w] = 1'b0;
@@ -350,7 +563,7 @@ module cpt_page_walker
         if (restart) begin
           walk_state_d[w] = WALK_START;
         end else if (step_issue) begin
-          walk_state_d[w] = WALK_ISSUE;
+          walk_state_d[w] = event_probe ? WALK_PROBE : WALK_ISSUE;
         end else begin
           walk_state_d[w] = WALK_IDLE;
           walk_slots_d[w] = '0;
@@ -397,7 +610,7 @@ module cpt_page_walker
     );
 
     always_ff @(posedge pos_clk) begin
-      pos_q <= pos_new;
+      pos_q <= pos_in[w];
     end
 
     assign walk_pos_q[w] = pos_q;

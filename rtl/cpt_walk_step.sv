@@ -1,38 +1,56 @@
 // Page-walk step datapath
 //
 // One walk event per cycle goes through this logic. A start event picks the
-// root table and the first PTE address, and a PTE return checks the PTE and
-// either computes the next PTE address or ends the walk with its answer and
-// fill. It is purely combinational and keeps no state of its own.
+// first table, and a PTE return (from memory, or a G-stage leaf replayed from
+// the walk cache) checks the PTE and either computes the next read or ends the
+// walk with its answer and fill. Nested walks interleave the G-stage walk of
+// each VS table address with the VS read, then translate the final GPA. The
+// logic is combinational; the walker holds the position between events.
 
 module cpt_walk_step
   import cpt_pkg::*;
 (
     input  logic                          step_start,
-    input  logic         [     PPN_W-1:0] walk_root_ppn,
+    input  logic                          step_from_cache,
+    input  logic         [     PPN_W-1:0] walk_s1_root_ppn,
+    input  logic         [     PPN_W-3:0] walk_g_root_high,
     input  logic         [    ASID_W-1:0] walk_asid,
     input  logic         [    VMID_W-1:0] walk_vmid,
     input  xlate_e                        walk_xlate,
     input  logic         [      PN_W-1:0] walk_page,
     input  logic         [   EPOCH_W-1:0] walk_epoch,
+    input  logic                          walk_g_active,
     input  logic         [   LEVEL_W-1:0] walk_s1_level,
     input  logic         [   LEVEL_W-1:0] walk_g_level,
     input  logic         [      PN_W-1:0] walk_gpa,
     input  logic                          walk_implicit,
+    input  pte_perm_t                     walk_s1_perm,
     input  logic         [AXI_DATA_W-1:0] pte_data,
     input  logic                          pte_err,
     output logic                          step_issue,
+    output logic                          step_probe_s1,
+    output logic                          step_probe_g,
     output logic         [      PA_W-1:0] step_pte_addr,
+    output logic                          step_g_active,
     output logic         [   LEVEL_W-1:0] step_s1_level,
     output logic         [   LEVEL_W-1:0] step_g_level,
     output logic         [      PN_W-1:0] step_gpa,
     output logic                          step_implicit,
+    output pte_perm_t                     step_s1_perm,
     output walk_result_t                  step_result,
     output logic                          step_fill_valid,
-    output fill_t                         step_fill
+    output fill_t                         step_fill,
+    output logic                          step_s1_cache_fill,
+    output logic         [   LEVEL_W-1:0] step_s1_cache_level,
+    output logic         [     PPN_W-1:0] step_s1_cache_ppn,
+    output logic                          step_g_cache_fill,
+    output logic         [   LEVEL_W-1:0] step_g_cache_level,
+    output logic         [     PPN_W-1:0] step_g_cache_ppn,
+    output pte_perm_t                     step_g_cache_perm
 );
 
   localparam int unsigned VPN_PART_W = 9;
+  localparam int unsigned G_ROOT_INDEX_W = VPN_PART_W + 2;
   localparam int unsigned PTE_OFFSET_W = 3;
   localparam logic [LEVEL_W-1:0] ROOT_LEVEL = LEVEL_W'(LEVELS - 1);
 
@@ -40,136 +58,286 @@ module cpt_walk_step
   /* verilator lint_off UNUSEDSIGNAL */
   pte_t pte;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic single_stage;
-  logic virt;
+  logic nested;
   logic reserved_set;
   logic invalid;
   logic leaf;
   logic misaligned;
   logic pointer_bad;
-  logic page_fault;
-  logic leaf_ok;
+  logic malformed;
+  logic [LEVEL_W-1:0] level;
   logic [LEVEL_W-1:0] next_level;
+  logic [PN_W-1:0] level_page;
   logic [PPN_W-1:0] leaf_ppn;
-  logic [PPN_W-1:0] fill_ppn;
-  logic [PN_W-1:0] fill_page;
+  logic implicit_denied;
+  logic gpa_too_wide;
+  page_size_e s1_size;
+  page_size_e g_size;
+  page_size_e fill_size;
+  logic [PPN_W-1:0] size_mask;
 
   function automatic logic [VPN_PART_W-1:0] vpn_part(input logic [PN_W-1:0] page,
-                                                     input logic [LEVEL_W-1:0] level);
-    return page[level*VPN_PART_W+:VPN_PART_W];
+                                                     input logic [LEVEL_W-1:0] part);
+    return page[part*VPN_PART_W+:VPN_PART_W];
   endfunction
 
-  // Regime
-  assign single_stage = walk_xlate inside {XLATE_S, XLATE_VS};
-  assign virt = walk_xlate != XLATE_S;
+  // Page-number bits below a leaf at this level
+  function automatic logic [PPN_W-1:0] level_mask(input logic [LEVEL_W-1:0] leaf_level);
+    logic [PPN_W-1:0] mask;
+    for (int b = 0; b < PPN_W; b++) begin
+      mask[b] = b < int'(leaf_level) * VPN_PART_W;
+    end
+    return mask;
+  endfunction
 
-  // PTE checks
+  // The G-stage root is 16 KiB with an 11-bit index, so hgatp.PPN[1:0] are ignored
+  function automatic logic [PA_W-1:0] g_root_addr(input logic [PPN_W-3:0] root_high,
+                                                  input logic [G_ROOT_INDEX_W-1:0] index);
+    return {root_high, index, PTE_OFFSET_W'(0)};
+  endfunction
+
+  function automatic page_size_e size_cap(input logic [LEVEL_W-1:0] leaf_level);
+    return (leaf_level == ROOT_LEVEL) ? SIZE_1G : page_size_e'(leaf_level);
+  endfunction
+
+  // PTE checks, the same at both stages
+  assign nested = walk_xlate == XLATE_VSG;
+  assign level = walk_g_active ? walk_g_level : walk_s1_level;
+  assign level_page = walk_g_active ? walk_gpa : walk_page;
+  assign next_level = level - 1'b1;
+
   assign pte = pte_t'(pte_data);
   assign reserved_set = pte.n | (|pte.pbmt) | (|pte.reserved);
   assign invalid = !pte.v | (pte.perm.w & !pte.perm.r) | reserved_set;
   assign leaf = pte.perm.r | pte.perm.x;
-  assign pointer_bad = (walk_s1_level == '0) | pte.perm.d | pte.perm.a | pte.perm.u;
+  assign pointer_bad = (level == '0) | pte.perm.d | pte.perm.a | pte.perm.u;
+  assign misaligned = |(pte.ppn & level_mask(level));
+  assign malformed = invalid | (leaf ? misaligned : pointer_bad);
+
+  assign leaf_ppn = (pte.ppn & ~level_mask(level)) | (PPN_W'(level_page) & level_mask(level));
+
+  // An implicit read of a VS table needs R, A and U at the G leaf; MXR does not apply
+  assign implicit_denied = !pte.perm.r | !pte.perm.a | !pte.perm.u;
+
+  // A guest table or final page beyond the 50-bit guest space
+  assign gpa_too_wide = |pte.ppn[PPN_W-1:PN_W];
+
+  // Sizes
+  assign s1_size = size_cap(walk_s1_level);
+  assign g_size = size_cap(walk_g_level);
 
   always_comb begin
-    unique case (walk_s1_level)
-      2'd0: misaligned = 1'b0;
-      2'd1: misaligned = |pte.ppn[VPN_PART_W-1:0];
-      2'd2: misaligned = |pte.ppn[2*VPN_PART_W-1:0];
-      default: misaligned = |pte.ppn[3*VPN_PART_W-1:0];
+    unique case (walk_xlate)
+      XLATE_G:   fill_size = g_size;
+      XLATE_VSG: fill_size = (g_size < s1_size) ? g_size : s1_size;
+      default:   fill_size = s1_size;
     endcase
   end
 
-  assign page_fault = invalid | (leaf ? misaligned : pointer_bad);
-  assign leaf_ok = !pte_err & !page_fault & leaf;
-  assign next_level = walk_s1_level - 1'b1;
+  assign size_mask = level_mask(LEVEL_W'(fill_size));
 
   // Next position
   always_comb begin
     step_issue = 1'b0;
-    step_pte_addr = {pte.ppn, vpn_part(walk_page, next_level), PTE_OFFSET_W'(0)};
-    step_s1_level = next_level;
-    step_g_level = walk_g_level;
+    step_probe_s1 = 1'b0;
+    step_probe_g = 1'b0;
+    step_pte_addr = {pte.ppn, vpn_part(level_page, next_level), PTE_OFFSET_W'(0)};
+    step_g_active = walk_g_active;
+    step_s1_level = walk_s1_level;
+    step_g_level = next_level;
     step_gpa = walk_gpa;
     step_implicit = walk_implicit;
-    if (step_start) begin
-      step_issue = single_stage;
-      step_pte_addr = {walk_root_ppn, vpn_part(walk_page, ROOT_LEVEL), PTE_OFFSET_W'(0)};
-      step_s1_level = ROOT_LEVEL;
-      step_g_level = ROOT_LEVEL;
-      // The G-stage position is loaded for nested walks, which answer access
-      // fault at start until their G-stage steps are built.
-      step_gpa = (walk_xlate == XLATE_VSG) ? walk_root_ppn[PN_W-1:0] :
-          (walk_xlate == XLATE_G) ? walk_page : '0;
-      step_implicit = walk_xlate == XLATE_VSG;
-    end else begin
-      step_issue = !pte_err & !invalid & !leaf & !pointer_bad;
-    end
-  end
+    step_s1_perm = walk_s1_perm;
 
-  // Leaf PPN with the superpage offset taken from the page
-  always_comb begin
-    unique case (walk_s1_level)
-      2'd0: begin
-        leaf_ppn  = pte.ppn;
-        fill_ppn  = pte.ppn;
-        fill_page = walk_page;
+    if (step_start) begin
+      step_s1_level = ROOT_LEVEL;
+      step_g_level  = ROOT_LEVEL;
+      step_s1_perm  = '0;
+      unique case (walk_xlate)
+        XLATE_G: begin
+          step_issue = 1'b1;
+          step_probe_g = 1'b1;
+          step_g_active = 1'b1;
+          step_gpa = walk_page;
+          step_implicit = 1'b0;
+          step_pte_addr = g_root_addr(walk_g_root_high, walk_page[PN_W-1-:G_ROOT_INDEX_W]);
+        end
+        XLATE_VSG: begin
+          step_issue = !(|walk_s1_root_ppn[PPN_W-1:PN_W]);
+          step_probe_s1 = 1'b1;
+          step_probe_g = 1'b1;
+          step_g_active = 1'b1;
+          step_gpa = walk_s1_root_ppn[PN_W-1:0];
+          step_implicit = 1'b1;
+          step_pte_addr = g_root_addr(walk_g_root_high, walk_s1_root_ppn[PN_W-1-:G_ROOT_INDEX_W]);
+        end
+        default: begin
+          step_issue = 1'b1;
+          step_probe_s1 = 1'b1;
+          step_g_active = 1'b0;
+          step_gpa = '0;
+          step_implicit = 1'b0;
+          step_pte_addr = {walk_s1_root_ppn, vpn_part(walk_page, ROOT_LEVEL), PTE_OFFSET_W'(0)};
+        end
+      endcase
+    end else if (!pte_err && !malformed) begin
+      if (walk_g_active) begin
+        if (!leaf) begin
+          // Next G-stage level
+          step_issue = 1'b1;
+        end else if (walk_implicit && !implicit_denied) begin
+          // VS table found: read its PTE at the host address
+          step_issue = 1'b1;
+          step_g_active = 1'b0;
+          step_pte_addr = {leaf_ppn, vpn_part(walk_page, walk_s1_level), PTE_OFFSET_W'(0)};
+        end
+      end else if (!leaf) begin
+        step_s1_level = next_level;
+        if (nested) begin
+          // Translate the next VS table address through the G stage
+          step_issue = !gpa_too_wide;
+          step_probe_g = 1'b1;
+          step_g_active = 1'b1;
+          step_g_level = ROOT_LEVEL;
+          step_gpa = pte.ppn[PN_W-1:0];
+          step_implicit = 1'b1;
+          step_pte_addr = g_root_addr(walk_g_root_high, pte.ppn[PN_W-1-:G_ROOT_INDEX_W]);
+        end else begin
+          step_issue = 1'b1;
+          step_g_level = walk_g_level;
+          step_pte_addr = {pte.ppn, vpn_part(walk_page, next_level), PTE_OFFSET_W'(0)};
+        end
+      end else if (nested) begin
+        // VS leaf: translate the final GPA
+        step_issue = !gpa_too_wide;
+        step_probe_g = 1'b1;
+        step_g_active = 1'b1;
+        step_g_level = ROOT_LEVEL;
+        step_gpa = leaf_ppn[PN_W-1:0];
+        step_implicit = 1'b0;
+        step_s1_perm = pte.perm;
+        step_pte_addr = g_root_addr(walk_g_root_high, leaf_ppn[PN_W-1-:G_ROOT_INDEX_W]);
       end
-      2'd1: begin
-        leaf_ppn  = {pte.ppn[PPN_W-1:VPN_PART_W], walk_page[VPN_PART_W-1:0]};
-        fill_ppn  = pte.ppn;
-        fill_page = {walk_page[PN_W-1:VPN_PART_W], VPN_PART_W'(0)};
-      end
-      2'd2: begin
-        leaf_ppn  = {pte.ppn[PPN_W-1:2*VPN_PART_W], walk_page[2*VPN_PART_W-1:0]};
-        fill_ppn  = pte.ppn;
-        fill_page = {walk_page[PN_W-1:2*VPN_PART_W], (2 * VPN_PART_W)'(0)};
-      end
-      default: begin
-        // A 512 GiB leaf is cached as the 1 GiB piece that holds the page
-        leaf_ppn = {pte.ppn[PPN_W-1:3*VPN_PART_W], walk_page[3*VPN_PART_W-1:0]};
-        fill_ppn = {
-          pte.ppn[PPN_W-1:3*VPN_PART_W],
-          walk_page[3*VPN_PART_W-1:2*VPN_PART_W],
-          (2 * VPN_PART_W)'(0)
-        };
-        fill_page = {walk_page[PN_W-1:2*VPN_PART_W], (2 * VPN_PART_W)'(0)};
-      end
-    endcase
+    end
   end
 
   // Answer
   always_comb begin
     step_result = '0;
-    step_result.gpa_page = step_gpa;
-    step_result.implicit_access = step_implicit;
+    step_result.fault_early = RESULT_OK;
     step_result.fault_late = RESULT_OK;
-    if (step_start || pte_err) begin
+    if (walk_xlate inside {XLATE_G, XLATE_VSG}) begin
+      step_result.gpa_page = walk_gpa;
+    end
+
+    if (step_start) begin
+      // Only a VS root beyond the 50-bit guest space ends a walk at its start
+      step_result.fault_early = RESULT_GUEST_PAGE_FAULT;
+      step_result.gpa_page = walk_s1_root_ppn[PN_W-1:0];
+      step_result.implicit_access = 1'b1;
+    end else if (pte_err) begin
       step_result.fault_early = RESULT_ACCESS_FAULT;
-    end else if (page_fault) begin
+    end else if (walk_g_active) begin
+      if (malformed || (walk_implicit && implicit_denied)) begin
+        if (walk_implicit || walk_xlate == XLATE_G) begin
+          step_result.fault_early = RESULT_GUEST_PAGE_FAULT;
+          step_result.implicit_access = walk_implicit;
+        end else begin
+          step_result.fault_late = RESULT_GUEST_PAGE_FAULT;
+          step_result.perm_s1 = walk_s1_perm;
+        end
+      end else begin
+        step_result.ppn = leaf_ppn;
+        step_result.size = fill_size;
+        step_result.perm_s1 = walk_s1_perm;
+        step_result.perm_g = pte.perm;
+      end
+    end else if (malformed) begin
       step_result.fault_early = RESULT_PAGE_FAULT;
+    end else if (!leaf) begin
+      // A VS table address beyond the 50-bit guest space
+      step_result.fault_early = RESULT_GUEST_PAGE_FAULT;
+      step_result.gpa_page = pte.ppn[PN_W-1:0];
+      step_result.implicit_access = 1'b1;
+    end else if (nested) begin
+      // A final GPA beyond the 50-bit guest space
+      step_result.fault_late = RESULT_GUEST_PAGE_FAULT;
+      step_result.gpa_page = leaf_ppn[PN_W-1:0];
+      step_result.perm_s1 = pte.perm;
     end else begin
-      step_result.fault_early = RESULT_OK;
       step_result.ppn = leaf_ppn;
-      step_result.size = (walk_s1_level == ROOT_LEVEL) ? SIZE_1G : page_size_e'(walk_s1_level);
+      step_result.size = fill_size;
       step_result.perm_s1 = pte.perm;
     end
   end
 
-  // Fill
-  assign step_fill_valid = !step_start & leaf_ok & pte.perm.a;
-
+  // TLB fill, from the leaf that ends a walk without a fault
   always_comb begin
+    step_fill_valid = 1'b0;
     step_fill = '0;
-    step_fill.stage = virt ? STAGE_VS : STAGE_S;
     step_fill.asid = walk_asid;
     step_fill.vmid = walk_vmid;
-    step_fill.page = fill_page;
-    step_fill.size = (walk_s1_level == ROOT_LEVEL) ? SIZE_1G : page_size_e'(walk_s1_level);
-    step_fill.leaf_size = page_size_e'(walk_s1_level);
-    step_fill.ppn = fill_ppn;
-    step_fill.perm_s1 = pte.perm;
-    step_fill.perm_g = '0;
+    step_fill.page = walk_page & ~PN_W'(size_mask);
+    step_fill.size = fill_size;
+    step_fill.ppn = leaf_ppn & ~size_mask;
     step_fill.epoch = walk_epoch;
+    unique case (walk_xlate)
+      XLATE_S: begin
+        step_fill.stage = STAGE_S;
+        step_fill.leaf_size = page_size_e'(walk_s1_level);
+        step_fill.perm_s1 = pte.perm;
+        step_fill_valid = !walk_g_active & pte.perm.a;
+      end
+      XLATE_VS: begin
+        step_fill.stage = STAGE_VS;
+        step_fill.leaf_size = page_size_e'(walk_s1_level);
+        step_fill.perm_s1 = pte.perm;
+        step_fill_valid = !walk_g_active & pte.perm.a;
+      end
+      XLATE_G: begin
+        step_fill.stage = STAGE_G;
+        step_fill.leaf_size = page_size_e'(walk_g_level);
+        step_fill.perm_g = pte.perm;
+        step_fill_valid = walk_g_active & pte.perm.a;
+      end
+      default: begin
+        step_fill.stage = STAGE_VSG;
+        step_fill.leaf_size = page_size_e'(walk_s1_level);
+        step_fill.perm_s1 = walk_s1_perm;
+        step_fill.perm_g = pte.perm;
+        step_fill_valid = walk_g_active & !walk_implicit & walk_s1_perm.a & pte.perm.a;
+      end
+    endcase
+    if (step_start || pte_err || malformed || !leaf) begin
+      step_fill_valid = 1'b0;
+    end
+  end
+
+  // Walk-cache fills. A stage-1 entry at level L holds the host table of level
+  // L-1. A G-stage entry holds a pointer, or a leaf that served a VS table read.
+  always_comb begin
+    step_s1_cache_fill = 1'b0;
+    step_s1_cache_level = walk_s1_level + 1'b1;
+    step_s1_cache_ppn = leaf_ppn;
+    step_g_cache_fill = 1'b0;
+    step_g_cache_level = walk_g_level;
+    step_g_cache_ppn = pte.ppn;
+    step_g_cache_perm = '0;
+    if (!step_start && !pte_err && !malformed) begin
+      if (walk_g_active) begin
+        if (!leaf) begin
+          step_g_cache_fill = !step_from_cache;
+        end else if (walk_implicit && !implicit_denied) begin
+          step_g_cache_fill  = !step_from_cache;
+          step_g_cache_perm  = pte.perm;
+          step_s1_cache_fill = walk_s1_level != ROOT_LEVEL;
+        end
+      end else if (!leaf && !nested) begin
+        step_s1_cache_fill  = 1'b1;
+        step_s1_cache_level = walk_s1_level;
+        step_s1_cache_ppn   = pte.ppn;
+      end
+    end
   end
 
 endmodule

@@ -6,7 +6,7 @@ module cpt_page_walker_checker
     // Packed widths of the walker's slot key {xlate, page} and position
     // {epoch, ...}
     parameter int unsigned KEY_W = 3 + PN_W,
-    parameter int unsigned POS_W = EPOCH_W + PA_W + 2 * LEVEL_W + PN_W + 1
+    parameter int unsigned POS_W = EPOCH_W + PA_W + 1 + 2 * LEVEL_W + PN_W + 1 + 7
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -34,21 +34,36 @@ module cpt_page_walker_checker
     input logic      [  EPOCH_W-1:0]            walker_epoch,
     input logic                                 walker_rwalk_trigger_valid,
     // Internal
-    input logic      [NUM_WALKS-1:0][      1:0] walk_state,
+    input logic      [NUM_WALKS-1:0][      2:0] walk_state,
     input logic      [NUM_WALKS-1:0][KEY_W-1:0] walk_key,
     input logic      [NUM_WALKS-1:0][POS_W-1:0] walk_pos,
     input logic                                 event_valid,
     input logic                                 event_start,
     input logic      [   WALK_W-1:0]            event_walk,
-    input logic                                 step_issue
+    input logic                                 step_issue,
+    input logic                                 event_replay,
+    input logic                                 event_probe,
+    input logic                                 s1_lookup_valid,
+    input logic                                 g_lookup_valid,
+    input logic                                 s1_fill_valid,
+    input logic                                 g_fill_valid,
+    input logic                                 event_ctx_valid,
+    input logic                                 probe_valid_q,
+    input logic      [   WALK_W-1:0]            probe_walk_q,
+    input logic                                 probe_s1_hit,
+    input logic                                 probe_g_hit,
+    input logic      [  EPOCH_W-1:0]            event_epoch
 );
 
-  localparam logic [1:0] STATE_IDLE = 2'd0;
-  localparam logic [1:0] STATE_ISSUE = 2'd2;
-  localparam logic [1:0] STATE_WAIT = 2'd3;
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_ISSUE = 3'd2;
+  localparam logic [2:0] STATE_WAIT = 3'd3;
+  localparam logic [2:0] STATE_PROBE = 3'd4;
+  localparam logic [2:0] STATE_REPLAY = 3'd5;
   localparam int unsigned READS_SINGLE = 4;
   localparam int unsigned READS_NESTED = 24;
   localparam int unsigned READ_COUNT_W = 5;
+  localparam int unsigned ATTEMPT_W = 8;
   localparam int unsigned SPAN_SHIFT = 27;
 
   logic [NUM_WALKS-1:0][2:0] walk_xlate;
@@ -59,6 +74,7 @@ module cpt_page_walker_checker
   logic [NUM_WALKS-1:0] marked_q;
   logic [NUM_WALKS-1:0] covered_now;
   logic [NUM_WALKS-1:0][READ_COUNT_W-1:0] reads_q;
+  logic [NUM_WALKS-1:0][ATTEMPT_W-1:0] attempts_q;
   logic [NUM_SLOTS-1:0] attached_q;
   logic req_fire;
   logic axi_fire;
@@ -133,10 +149,19 @@ module cpt_page_walker_checker
       outstanding_q <= '0;
       marked_q <= '0;
       reads_q <= '0;
+      attempts_q <= '0;
       attached_q <= '0;
     end else begin
       for (int w = 0; w < NUM_WALKS; w++) begin
-        if (event_valid && event_start && event_walk == WALK_W'(w)) begin
+        if (walk_state[w] == STATE_IDLE) begin
+          attempts_q[w] <= '0;
+        end else if (event_valid && event_start && event_walk == WALK_W'(w) &&
+                     attempts_q[w] != '1) begin
+          attempts_q[w] <= attempts_q[w] + 1'b1;
+        end
+        // A new walk, and every restart, begins an attempt with no reads
+        if (walk_state[w] == STATE_IDLE ||
+            (event_valid && event_start && event_walk == WALK_W'(w))) begin
           marked_q[w] <= 1'b0;
           reads_q[w]  <= '0;
         end else begin
@@ -258,6 +283,64 @@ module cpt_page_walker_checker
       event_valid && !event_start && event_walk == WALK_W'(w) && covered_now[w]);
   end
 
+  // Walk-cache use. A slot waits in the probe state for exactly the cycle of
+  // its result, and a probe or fill never happens without a current context.
+  a_probe_state :
+  assert property (@(posedge clk) disable iff (!up_q)
+    event_probe |=> probe_valid_q && walk_state[probe_walk_q] == STATE_PROBE);
+
+  a_probe_one_cycle :
+  assert property (@(posedge clk) disable iff (!up_q) probe_valid_q |=> walk_state[$past(
+      probe_walk_q
+  )] != STATE_PROBE);
+
+  for (genvar w = 0; w < NUM_WALKS; w++) begin : g_probe_owned
+    a_probe_state_owned :
+    assert property (@(posedge clk) disable iff (!up_q)
+      walk_state[w] == STATE_PROBE |-> probe_valid_q && probe_walk_q == WALK_W'(w));
+
+    // A walk that starts again after a restart begins a new attempt
+    c_second_attempt :
+    cover property (@(posedge clk) disable iff (!up_q)
+      event_valid && event_start && event_walk == WALK_W'(w) && attempts_q[w] != '0);
+  end
+
+  a_probe_no_event :
+  assert property (@(posedge clk) disable iff (!up_q)
+    probe_valid_q && event_valid |-> event_walk != probe_walk_q);
+
+  a_lookup_context :
+  assert property (@(posedge clk) disable iff (!up_q)
+    (s1_lookup_valid || g_lookup_valid || s1_fill_valid || g_fill_valid) |-> event_ctx_valid);
+
+  a_lookup_from_event :
+  assert property (@(posedge clk) disable iff (!up_q)
+    (s1_lookup_valid || g_lookup_valid) |-> event_valid && step_issue);
+
+  // Fills only from a walk of the current epoch, and never in a bump cycle
+  a_fill_current :
+  assert property (@(posedge clk) disable iff (!up_q)
+    (s1_fill_valid || g_fill_valid) |->
+      event_valid && !event_start && !sd_walker_bump && event_epoch == walker_epoch);
+
+  // A replayed G-stage leaf never comes with a read return, and only S1 and
+  // VS walks start from the stage-1 cache without a G-stage translation
+  a_replay_event :
+  assert property (@(posedge clk) disable iff (!up_q)
+    event_replay |-> !axi_walker_resp_valid && walk_state[event_walk] == STATE_REPLAY);
+
+  a_replay_no_start :
+  assert property (@(posedge clk) disable iff (!up_q) !(event_replay && event_start));
+
+  c_s1_hit :
+  cover property (@(posedge clk) disable iff (!up_q) probe_s1_hit);
+
+  c_g_hit :
+  cover property (@(posedge clk) disable iff (!up_q) probe_g_hit);
+
+  c_replay :
+  cover property (@(posedge clk) disable iff (!up_q) event_replay);
+
   // The mark meets the answer in the same cycle
   c_mark_at_answer :
   cover property (@(posedge clk) disable iff (!up_q)
@@ -308,5 +391,17 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .event_valid               (event_valid),
     .event_start               (event_start),
     .event_walk                (event_walk),
-    .step_issue                (step_issue)
+    .step_issue                (step_issue),
+    .event_replay              (event_replay),
+    .event_probe               (event_probe),
+    .s1_lookup_valid           (s1_lookup_valid),
+    .g_lookup_valid            (g_lookup_valid),
+    .s1_fill_valid             (s1_fill_valid),
+    .g_fill_valid              (g_fill_valid),
+    .event_ctx_valid           (event_ctx_valid),
+    .probe_valid_q             (probe_valid_q),
+    .probe_walk_q              (probe_walk_q),
+    .probe_s1_hit              (probe_s1_hit),
+    .probe_g_hit               (probe_g_hit),
+    .event_epoch               (walk_pos_q[event_walk].epoch)
 );

@@ -255,6 +255,24 @@ targets:
 	  echo "FAIL targets (exit $$rc, see $$log)"; exit 1; \
 	fi
 
+# Synthesis
+
+SYNTH_TOP ?= cpt_top
+SYNTH_KEEP ?=
+SYNTH_SDC := syn/cpt_top.sdc
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)$(if $(strip $(SYNTH_KEEP)),-kept)
+
+.PHONY: synth
+
+synth:
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	@if ! timeout $(RUN_LIMIT) $(call SYNTH,$(SYNTH_TOP),$(TOP_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
+	  >$(SYNTH_DIR)/synth.log 2>&1; then \
+	  tail -n 20 $(SYNTH_DIR)/synth.log; echo "FAIL synth $(SYNTH_TOP), see $(SYNTH_DIR)/synth.log"; exit 1; \
+	fi
+	@$(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/report.txt
+
 # Murphi models, outside CI
 
 model:

@@ -1,0 +1,468 @@
+/* Builds the cross-check tables with the reference model and writes them, with the cases and their expected outcomes, as C */
+
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "cpt_model.h"
+
+/* Physical memory plan of the simulator's RAM */
+#define TABLE_BASE  0x80100000ULL
+#define TABLE_LIMIT 0x80200000ULL
+#define DATA_4K     0x80200000ULL
+#define DATA_2M_A   0x80400000ULL
+#define DATA_2M_B   0x80600000ULL
+#define WINDOW_END  0x80800000ULL
+
+/* PTE bits */
+#define V 0x01ULL
+#define R 0x02ULL
+#define W 0x04ULL
+#define X 0x08ULL
+#define U 0x10ULL
+#define A 0x40ULL
+#define D 0x80ULL
+#define RESERVED_54 (1ULL << 54)
+
+#define MODE_SV48 (9ULL << 60)
+#define MAX_CASES 250
+
+enum { LOAD = CPT_ACCESS_LOAD, STORE = CPT_ACCESS_STORE, FETCH = CPT_ACCESS_FETCH };
+enum { PRIV_U = CPT_PRIV_U, PRIV_S = CPT_PRIV_S };
+
+typedef struct {
+    uint64_t satp, vsatp, hgatp;
+    int virt;
+} context;
+
+typedef struct {
+    int access, priv, sum, mxr, vmxr;
+} request;
+
+typedef struct {
+    char name[64];
+    context ctx;
+    request req;
+    uint64_t va;
+    int result;
+    uint64_t pa;
+    uint64_t gpa_page;
+    int implicit_access;
+    uint64_t data;
+} xcase;
+
+static xcase cases[MAX_CASES];
+static int case_count;
+
+static void die(const char *message)
+{
+    fprintf(stderr, "gen_cases: %s\n", message);
+    exit(1);
+}
+
+/* Table building */
+
+static uint64_t new_root(int g_stage)
+{
+    uint64_t ppn = cpt_model_alloc_table(g_stage ? 4 : 1);
+
+    if (ppn == CPT_MODEL_NO_TABLE)
+        die("table region exhausted");
+    return ppn;
+}
+
+static void map(uint64_t root, int g_stage, uint64_t va, int level, uint64_t ppn, uint64_t flags)
+{
+    if (cpt_model_set_pte(root, g_stage, va, level, (ppn << 10) | flags) != 0)
+        die("set_pte failed");
+}
+
+static uint64_t entry_address(uint64_t root, int g_stage, uint64_t va, int level)
+{
+    uint64_t table = root;
+    int step;
+
+    for (step = 3; step >= level; step--) {
+        uint64_t index = step == 3 ? (va >> 39) & (g_stage ? 0x7ff : 0x1ff)
+                                   : (va >> (12 + 9 * step)) & 0x1ff;
+        uint64_t address = (table << 12) + index * 8;
+
+        if (step == level)
+            return address;
+        table = (cpt_model_mem_read(address) >> 10) & ((1ULL << 44) - 1);
+    }
+    return 0;
+}
+
+/* PPN of the table that holds the level's entry for va */
+static uint64_t table_at(uint64_t root, int g_stage, uint64_t va, int level)
+{
+    return entry_address(root, g_stage, va, level) >> 12;
+}
+
+/* Cases */
+
+static const request s_load = { LOAD, PRIV_S, 0, 0, 0 };
+static const request s_store = { STORE, PRIV_S, 0, 0, 0 };
+static const request s_fetch = { FETCH, PRIV_S, 0, 0, 0 };
+static const request u_load = { LOAD, PRIV_U, 0, 0, 0 };
+static const request u_store = { STORE, PRIV_U, 0, 0, 0 };
+static const request u_fetch = { FETCH, PRIV_U, 0, 0, 0 };
+static const request s_load_sum = { LOAD, PRIV_S, 1, 0, 0 };
+static const request s_store_sum = { STORE, PRIV_S, 1, 0, 0 };
+static const request s_fetch_sum = { FETCH, PRIV_S, 1, 0, 0 };
+static const request s_load_mxr = { LOAD, PRIV_S, 0, 1, 0 };
+static const request s_load_vmxr = { LOAD, PRIV_S, 0, 0, 1 };
+static const request s_fetch_mxr = { FETCH, PRIV_S, 0, 1, 0 };
+
+/* Every case touches its own 16-byte slot of the page, so no two cases share
+   a word even when their pages alias, and a store never spoils a later load. */
+static void add(const char *name, context ctx, uint64_t page_va, request req)
+{
+    xcase *c;
+    uint64_t ppn = 0;
+    int size, perm_s1, perm_g, reads;
+
+    if (case_count == MAX_CASES)
+        die("too many cases");
+    c = &cases[case_count];
+    snprintf(c->name, sizeof c->name, "%s", name);
+    c->ctx = ctx;
+    c->req = req;
+    c->va = (page_va & ~0xfffULL) + 16 * (uint64_t)(case_count + 1);
+
+    cpt_model_translate(ctx.satp, ctx.vsatp, ctx.hgatp, c->va >> 12, req.access, req.priv,
+                        ctx.virt, req.sum, req.mxr, req.vmxr,
+                        &c->result, &ppn, &size, &perm_s1, &perm_g,
+                        &c->gpa_page, &c->implicit_access, &reads);
+
+    if (c->result == CPT_RESULT_OK) {
+        c->pa = (ppn << 12) | (c->va & 0xfff);
+        if (c->pa < TABLE_LIMIT || c->pa >= WINDOW_END)
+            die("a case reaches memory outside the data window");
+        if (req.access == FETCH)
+            /* addi a0, zero, id; ecall */
+            c->data = (0x00000073ULL << 32) | ((uint64_t)(case_count + 1) << 20) | (10 << 7) | 0x13;
+        else if (req.access == LOAD)
+            c->data = 0x5a00000000000000ULL | c->pa;
+        else
+            c->data = 0xa500000000000000ULL | (uint64_t)(case_count + 1);
+        if (req.access != STORE)
+            cpt_model_mem_write(c->pa, c->data);
+    }
+    case_count++;
+}
+
+/* Output */
+
+static void write_output(FILE *out)
+{
+    uint64_t address;
+    int words = 0;
+    int index;
+
+    fprintf(out, "/* Generated by dv/xcheck/gen_cases.c from the reference model */\n\n");
+    fprintf(out, "#include \"xcheck.h\"\n\n");
+    fprintf(out, "const uint64_t xcheck_window[2] = { 0x%llxULL, 0x%llxULL };\n\n",
+            (unsigned long long)TABLE_BASE, (unsigned long long)WINDOW_END);
+
+    fprintf(out, "const struct xcheck_word xcheck_words[] = {\n");
+    for (address = TABLE_BASE; address < WINDOW_END; address += 8) {
+        uint64_t value = cpt_model_mem_read(address);
+
+        if (value != 0) {
+            fprintf(out, "    { 0x%llxULL, 0x%016llxULL },\n",
+                    (unsigned long long)address, (unsigned long long)value);
+            words++;
+        }
+    }
+    fprintf(out, "};\nconst int xcheck_word_count = %d;\n\n", words);
+
+    fprintf(out, "const struct xcheck_case xcheck_cases[] = {\n");
+    for (index = 0; index < case_count; index++) {
+        const xcase *c = &cases[index];
+
+        fprintf(out, "    { \"%s\", 0x%llxULL, 0x%llxULL, 0x%llxULL, 0x%llxULL,\n"
+                     "      %d, %d, %d, %d, %d, %d, %d, 0x%llxULL, 0x%llxULL, %d, 0x%llxULL },\n",
+                c->name, (unsigned long long)c->ctx.satp, (unsigned long long)c->ctx.vsatp,
+                (unsigned long long)c->ctx.hgatp, (unsigned long long)c->va,
+                c->req.access, c->req.priv, c->ctx.virt, c->req.sum, c->req.mxr, c->req.vmxr,
+                c->result, (unsigned long long)c->pa, (unsigned long long)c->gpa_page,
+                c->implicit_access, (unsigned long long)c->data);
+    }
+    fprintf(out, "};\nconst int xcheck_case_count = %d;\n", case_count);
+}
+
+int main(int argc, char **argv)
+{
+    FILE *out;
+    uint64_t s_root, vs1_root, vs2_root, g1_root, g2_root;
+    uint64_t vs_root_missing, vs_root_xonly, vs_root_no_u, vs_root_no_a, vs_root_good;
+    uint64_t bad_xonly, bad_no_u, bad_no_a, read_only, ppn, end;
+    context s, bare, vs, g, vsg, vsg2, vbare;
+
+    if (argc != 2)
+        die("usage: gen_cases OUTPUT.c");
+
+    cpt_model_reset();
+    cpt_model_alloc_init(TABLE_BASE, TABLE_LIMIT);
+
+    /* Sv48 for V=0 */
+    s_root = new_root(0);
+    map(s_root, 0, 0x10000000, 0, 0x80201, D | A | W | R | V);
+    map(s_root, 0, 0x10001000, 0, 0x80202, A | X | R | V);
+    map(s_root, 0, 0x10002000, 0, 0x80203, A | X | V);
+    map(s_root, 0, 0x10003000, 0, 0x80204, D | A | U | X | W | R | V);
+    map(s_root, 0, 0x10004000, 0, 0x80205, D | W | R | V);
+    map(s_root, 0, 0x10005000, 0, 0x80206, A | W | R | V);
+    map(s_root, 0, 0x10006000, 0, 0x80207, D | A | W | V);
+    map(s_root, 0, 0x10007000, 0, 0x80208, D | A | W | R);
+    map(s_root, 0, 0x10008000, 0, 0x80209, RESERVED_54 | D | A | W | R | V);
+    map(s_root, 0, 0x10009000, 0, 0x8020a, V);
+    map(s_root, 0, 0x20000000, 1, DATA_2M_A >> 12, D | A | X | W | R | V);
+    map(s_root, 0, 0x20200000, 1, (DATA_2M_A >> 12) + 1, D | A | W | R | V);
+    map(s_root, 0, 0x40000000, 2, 0x80000, D | A | X | W | R | V);
+    map(s_root, 0, 0x80000000, 2, 0x80200, D | A | W | R | V);
+    map(s_root, 0, 0x8000000000ULL, 3, 0, D | A | X | W | R | V);
+    map(s_root, 0, 0x10000000000ULL, 3, 0x80000, D | A | W | R | V);
+    map(s_root, 0, 0xfffffffff0000000ULL, 0, 0x8020b, D | A | W | R | V);
+    map(s_root, 0, 0xc0000000ULL, 0, 0x8020c, D | A | W | R | V);
+    cpt_model_mem_write(entry_address(s_root, 0, 0xc0000000ULL, 2),
+                        cpt_model_mem_read(entry_address(s_root, 0, 0xc0000000ULL, 2)) | A);
+
+    /* Sv48 for V=1 with G stage bare */
+    vs1_root = new_root(0);
+    map(vs1_root, 0, 0x10000000, 0, 0x80211, D | A | X | W | R | V);
+    map(vs1_root, 0, 0x10001000, 0, 0x80212, D | A | U | X | W | R | V);
+    map(vs1_root, 0, 0x10002000, 0, 0x80213, A | X | V);
+    map(vs1_root, 0, 0x20000000, 1, DATA_2M_B >> 12, D | A | X | W | R | V);
+
+    /* Sv48x4 */
+    g1_root = new_root(1);
+    map(g1_root, 1, 0x80000000ULL, 1, 0x80000, D | A | U | X | W | R | V);
+    map(g1_root, 1, 0x100000000ULL, 0, 0x80221, D | A | U | X | W | R | V);
+    map(g1_root, 1, 0x100001000ULL, 0, 0x80222, D | A | X | W | R | V);
+    map(g1_root, 1, 0x100002000ULL, 0, 0x80223, A | U | R | V);
+    map(g1_root, 1, 0x100003000ULL, 0, 0x80224, D | U | X | W | R | V);
+    map(g1_root, 1, 0x100004000ULL, 0, 0x80225, A | U | W | R | V);
+    map(g1_root, 1, 0x100005000ULL, 0, 0x80226, A | U | X | V);
+    map(g1_root, 1, 0x100006000ULL, 0, 0x80227, D | A | U | W | R);
+    map(g1_root, 1, 0x100007000ULL, 0, 0x80228, RESERVED_54 | D | A | U | W | R | V);
+    map(g1_root, 1, 0x100200000ULL, 1, DATA_2M_B >> 12, D | A | U | X | W | R | V);
+    map(g1_root, 1, 0x100400000ULL, 1, (DATA_2M_B >> 12) + 1, D | A | U | W | R | V);
+    map(g1_root, 1, 0x140000000ULL, 2, 0x80000, D | A | U | X | W | R | V);
+    map(g1_root, 1, 0x8000000000ULL, 3, 0, D | A | U | X | W | R | V);
+    map(g1_root, 1, 0x3000000000000ULL, 0, 0x80229, D | A | U | W | R | V);
+    map(g1_root, 1, 0x180000000ULL, 0, 0x8022a, D | A | U | W | R | V);
+    map(g1_root, 1, 0x1c0000000ULL, 2, 0x80200, D | A | U | W | R | V);
+    map(g1_root, 1, 0x10000000000ULL, 3, 0x80000, D | A | U | W | R | V);
+    map(g1_root, 1, 0x100008000ULL, 0, 0x8022b, U | V);
+    cpt_model_mem_write(entry_address(g1_root, 1, 0x180000000ULL, 1),
+                        cpt_model_mem_read(entry_address(g1_root, 1, 0x180000000ULL, 1)) | U);
+
+    /* Sv48 over Sv48x4 */
+    vs2_root = new_root(0);
+    map(vs2_root, 0, 0x10000000, 0, 0x100000, D | A | X | W | R | V);
+    map(vs2_root, 0, 0x10001000, 0, 0x100203, D | A | X | W | R | V);
+    map(vs2_root, 0, 0x10002000, 0, 0x140300, D | A | X | W | R | V);
+    map(vs2_root, 0, 0x10003000, 0, 0x500000, A | R | V);
+    map(vs2_root, 0, 0x10004000, 0, 0x100001, D | A | W | R | V);
+    map(vs2_root, 0, 0x10005000, 0, 0x100000, D | A | U | X | W | R | V);
+    map(vs2_root, 0, 0x10006000, 0, 0x100005, A | X | V);
+    map(vs2_root, 0, 0x10007000, 0, 0x4000000000ULL, D | A | W | R | V);
+    map(vs2_root, 0, 0x40000000, 1, 0x140200, D | A | X | W | R | V);
+    map(vs2_root, 0, 0x80000000, 2, 0x8080000, D | A | X | W | R | V);
+    map(vs2_root, 0, 0x10000000000ULL, 3, 0x8000000, D | A | X | W | R | V);
+
+    /* Sv48 over Sv48x4 with faulting table reads */
+    vs_root_missing = new_root(0);
+    map(vs_root_missing, 0, 0x10000000, 0, 0x100000, D | A | W | R | V);
+    vs_root_xonly = new_root(0);
+    map(vs_root_xonly, 0, 0x10000000, 0, 0x100000, D | A | X | W | R | V);
+    vs_root_no_u = new_root(0);
+    map(vs_root_no_u, 0, 0x10000000, 0, 0x100000, D | A | W | R | V);
+    vs_root_no_a = new_root(0);
+    map(vs_root_no_a, 0, 0x10000000, 0, 0x100000, D | A | W | R | V);
+    vs_root_good = new_root(0);
+    map(vs_root_good, 0, 0x10000000, 0, 0x100000, D | A | W | R | V);
+    map(vs_root_good, 0, 0x10001000, 0, 0x600000, D | A | W | R | V);
+    bad_xonly = table_at(vs_root_xonly, 0, 0x10000000, 2);
+    bad_no_u = table_at(vs_root_no_u, 0, 0x10000000, 1);
+    bad_no_a = table_at(vs_root_no_a, 0, 0x10000000, 0);
+    read_only = table_at(vs_root_good, 0, 0x10000000, 0);
+
+    end = cpt_model_alloc_table(1);
+    g2_root = new_root(1);
+    for (ppn = TABLE_BASE >> 12; ppn < end; ppn++) {
+        uint64_t flags = D | A | U | W | R | V;
+
+        if (ppn == vs_root_missing)
+            continue;
+        if (ppn == bad_xonly)
+            flags = A | U | X | V;
+        else if (ppn == bad_no_u)
+            flags = D | A | W | R | V;
+        else if (ppn == bad_no_a)
+            flags = D | U | W | R | V;
+        else if (ppn == read_only)
+            flags = A | U | R | V;
+        map(g2_root, 1, ppn << 12, 0, ppn, flags);
+    }
+    map(g2_root, 1, 0x100000000ULL, 0, 0x80231, D | A | U | X | W | R | V);
+
+    s = (context){ MODE_SV48 | s_root, 0, 0, 0 };
+    bare = (context){ 0, 0, 0, 0 };
+    vs = (context){ 0, MODE_SV48 | vs1_root, 0, 1 };
+    g = (context){ 0, 0, MODE_SV48 | g1_root, 1 };
+    vsg = (context){ 0, MODE_SV48 | vs2_root, MODE_SV48 | g1_root, 1 };
+    vbare = (context){ 0, 0, 0, 1 };
+
+    /* Bare */
+    add("bare s load", bare, 0x80241000, s_load);
+    add("bare s store", bare, 0x80241000, s_store);
+    add("bare u fetch", bare, 0x80241000, u_fetch);
+    add("bare s load above 56 bits", bare, 0x0100000080241000ULL, s_load);
+    add("vbare vs load", vbare, 0x80242000, s_load);
+    add("vbare vu store", vbare, 0x80242000, u_store);
+    add("vbare vs fetch", vbare, 0x80242000, s_fetch);
+
+    /* Sv48 leaves and permissions */
+    add("s 4k load", s, 0x10000000, s_load);
+    add("s 4k store", s, 0x10000000, s_store);
+    add("s 4k fetch no x", s, 0x10000000, s_fetch);
+    add("s 4k u load s page", s, 0x10000000, u_load);
+    add("s 4k rx fetch", s, 0x10001000, s_fetch);
+    add("s 4k rx store", s, 0x10001000, s_store);
+    add("s 4k xonly load", s, 0x10002000, s_load);
+    add("s 4k xonly load mxr", s, 0x10002000, s_load_mxr);
+    add("s 4k xonly load vmxr", s, 0x10002000, s_load_vmxr);
+    add("s 4k xonly fetch", s, 0x10002000, s_fetch);
+    add("s 4k xonly fetch mxr", s, 0x10002000, s_fetch_mxr);
+    add("s 4k u page u load", s, 0x10003000, u_load);
+    add("s 4k u page u store", s, 0x10003000, u_store);
+    add("s 4k u page u fetch", s, 0x10003000, u_fetch);
+    add("s 4k u page s load", s, 0x10003000, s_load);
+    add("s 4k u page s load sum", s, 0x10003000, s_load_sum);
+    add("s 4k u page s store sum", s, 0x10003000, s_store_sum);
+    add("s 4k u page s fetch sum", s, 0x10003000, s_fetch_sum);
+    add("s 4k a clear load", s, 0x10004000, s_load);
+    add("s 4k d clear load", s, 0x10005000, s_load);
+    add("s 4k d clear store", s, 0x10005000, s_store);
+    add("s 4k w without r", s, 0x10006000, s_load);
+    add("s 4k invalid", s, 0x10007000, s_load);
+    add("s 4k reserved bit", s, 0x10008000, s_load);
+    add("s level 0 pointer", s, 0x10009000, s_load);
+    add("s pointer with a", s, 0xc0000000ULL, s_load);
+    add("s unmapped", s, 0x700000000000ULL, s_load);
+    add("s upper half load", s, 0xfffffffff0000000ULL, s_load);
+    add("s non-canonical load", s, 0x0001000010000000ULL, s_load);
+    add("s non-canonical fetch", s, 0xffff000010000000ULL, s_fetch);
+    add("s 2m load", s, 0x20005000, s_load);
+    add("s 2m store", s, 0x201ff000, s_store);
+    add("s 2m fetch", s, 0x20010000, s_fetch);
+    add("s 2m misaligned", s, 0x20200000, s_load);
+    add("s 1g load", s, 0x40300000, s_load);
+    add("s 1g store", s, 0x40301000, s_store);
+    add("s 1g fetch", s, 0x40302000, s_fetch);
+    add("s 1g misaligned", s, 0x80000000, s_load);
+    add("s 512g load", s, 0x8080303000ULL, s_load);
+    add("s 512g store", s, 0x8080304000ULL, s_store);
+    add("s 512g fetch", s, 0x8080305000ULL, s_fetch);
+    add("s 512g misaligned", s, 0x10000000000ULL, s_load);
+
+    /* Sv48 at V=1, G stage bare */
+    add("vs 4k load", vs, 0x10000000, s_load);
+    add("vs 4k store", vs, 0x10000000, s_store);
+    add("vs 4k fetch", vs, 0x10000000, s_fetch);
+    add("vs 4k vu load s page", vs, 0x10000000, u_load);
+    add("vs 4k u page vu fetch", vs, 0x10001000, u_fetch);
+    add("vs 4k u page vs load", vs, 0x10001000, s_load);
+    add("vs 4k u page vs load sum", vs, 0x10001000, s_load_sum);
+    add("vs 4k u page vs fetch sum", vs, 0x10001000, s_fetch_sum);
+    add("vs 4k xonly load", vs, 0x10002000, s_load);
+    add("vs 4k xonly load mxr", vs, 0x10002000, s_load_mxr);
+    add("vs 4k xonly load vmxr", vs, 0x10002000, s_load_vmxr);
+    add("vs 2m store", vs, 0x20003000, s_store);
+    add("vs non-canonical", vs, 0x800000000000ULL, s_load);
+
+    /* Sv48x4 alone */
+    add("g 4k load", g, 0x100000000ULL, s_load);
+    add("g 4k store", g, 0x100000000ULL, u_store);
+    add("g 4k fetch", g, 0x100000000ULL, s_fetch);
+    add("g 4k no u", g, 0x100001000ULL, s_load);
+    add("g 4k r only store", g, 0x100002000ULL, s_store);
+    add("g 4k r only fetch", g, 0x100002000ULL, s_fetch);
+    add("g 4k r only load", g, 0x100002000ULL, u_load);
+    add("g 4k a clear", g, 0x100003000ULL, s_load);
+    add("g 4k d clear store", g, 0x100004000ULL, s_store);
+    add("g 4k d clear load", g, 0x100004000ULL, s_load);
+    add("g 4k xonly load", g, 0x100005000ULL, s_load);
+    add("g 4k xonly load mxr", g, 0x100005000ULL, s_load_mxr);
+    add("g 4k xonly load vmxr", g, 0x100005000ULL, s_load_vmxr);
+    add("g 4k xonly fetch", g, 0x100005000ULL, s_fetch);
+    add("g 4k invalid", g, 0x100006000ULL, s_load);
+    add("g 4k reserved bit", g, 0x100007000ULL, s_load);
+    add("g pointer with u", g, 0x180000000ULL, s_load);
+    add("g unmapped", g, 0x200000000ULL, s_load);
+    add("g 2m load", g, 0x100207000ULL, s_load);
+    add("g 2m fetch", g, 0x100208000ULL, u_fetch);
+    add("g 2m misaligned", g, 0x100400000ULL, s_load);
+    add("g 1g misaligned", g, 0x1c0000000ULL, s_load);
+    add("g 512g misaligned", g, 0x10000000000ULL, s_load);
+    add("g level 0 pointer", g, 0x100008000ULL, s_load);
+    add("g 1g load", g, 0x140306000ULL, s_load);
+    add("g 1g store", g, 0x140307000ULL, s_store);
+    add("g 512g load", g, 0x8080308000ULL, s_load);
+    add("g 512g fetch", g, 0x8080309000ULL, s_fetch);
+    add("g wide root index", g, 0x3000000000000ULL, s_load);
+    add("g gpa above 50 bits", g, 0x4000100000000ULL, s_load);
+    add("g gpa above 50 bits fetch", g, 0x4000100000000ULL, s_fetch);
+
+    /* Sv48 over Sv48x4 */
+    add("vsg 4k over 4k load", vsg, 0x10000000, s_load);
+    add("vsg 4k over 4k store", vsg, 0x10000000, s_store);
+    add("vsg 4k over 4k fetch", vsg, 0x10000000, s_fetch);
+    add("vsg 4k over 2m load", vsg, 0x10001000, s_load);
+    add("vsg 4k over 1g store", vsg, 0x10002000, s_store);
+    add("vsg r only store, gpa unmapped", vsg, 0x10003000, s_store);
+    add("vsg r only load, gpa unmapped", vsg, 0x10003000, s_load);
+    add("vsg g no u", vsg, 0x10004000, s_load);
+    add("vsg u page vu load", vsg, 0x10005000, u_load);
+    add("vsg u page vs load", vsg, 0x10005000, s_load);
+    add("vsg u page vs store sum", vsg, 0x10005000, s_store_sum);
+    add("vsg xonly over xonly load mxr", vsg, 0x10006000, s_load_mxr);
+    add("vsg xonly over xonly load vmxr", vsg, 0x10006000, s_load_vmxr);
+    add("vsg xonly over xonly fetch", vsg, 0x10006000, s_fetch);
+    add("vsg gpa above 50 bits", vsg, 0x10007000, s_load);
+    add("vsg 2m over 1g load", vsg, 0x40005000, s_load);
+    add("vsg 2m over 1g fetch", vsg, 0x40006000, s_fetch);
+    add("vsg 1g over 512g load", vsg, 0x80300000ULL, s_load);
+    add("vsg 1g over 512g store", vsg, 0x80301000ULL, s_store);
+    add("vsg 512g over 512g load", vsg, 0x10080302000ULL, s_load);
+    add("vsg 512g over 512g fetch", vsg, 0x10080303000ULL, s_fetch);
+    add("vsg non-canonical", vsg, 0xfff0000010000000ULL, s_load);
+
+    /* Faulting G-stage reads of VS tables */
+    vsg2 = (context){ 0, MODE_SV48 | vs_root_good, MODE_SV48 | g2_root, 1 };
+    add("vsg2 read-only tables load", vsg2, 0x10000000, s_load);
+    add("vsg2 final gpa unmapped", vsg2, 0x10001000, s_load);
+    vsg2.vsatp = MODE_SV48 | vs_root_missing;
+    add("vsg2 root unmapped load", vsg2, 0x10000000, s_load);
+    add("vsg2 root unmapped fetch", vsg2, 0x10000000, s_fetch);
+    vsg2.vsatp = MODE_SV48 | vs_root_xonly;
+    add("vsg2 level 2 xonly load", vsg2, 0x10000000, s_load);
+    add("vsg2 level 2 xonly load mxr", vsg2, 0x10000000, s_load_mxr);
+    add("vsg2 level 2 xonly fetch", vsg2, 0x10000000, s_fetch);
+    vsg2.vsatp = MODE_SV48 | vs_root_no_u;
+    add("vsg2 level 1 no u store", vsg2, 0x10000000, s_store);
+    vsg2.vsatp = MODE_SV48 | vs_root_no_a;
+    add("vsg2 level 0 a clear load", vsg2, 0x10000000, u_load);
+
+    out = fopen(argv[1], "w");
+    if (out == NULL)
+        die("cannot open the output");
+    write_output(out);
+    if (fclose(out) != 0)
+        die("cannot write the output");
+    return 0;
+}

@@ -273,6 +273,14 @@ synth:
 	fi
 	@$(SYNTH_REPORT) $(SYNTH_DIR) $(SYNTH_DIR)/synth.log | tee $(SYNTH_DIR)/report.txt
 
+# Model against the instruction-set simulator
+
+XCHECK_SPIKE ?= $(BUILD)/xcheck/venv/bin/spike
+
+.PHONY: xcheck
+xcheck:
+	@BUILD_DIR=$(BUILD)/xcheck SPIKE=$(XCHECK_SPIKE) dv/xcheck/run.sh
+
 # Murphi models, outside CI
 
 model:

@@ -317,7 +317,8 @@ int main(int argc, char **argv)
     vsg = (context){ 0, MODE_SV48 | vs2_root, MODE_SV48 | g1_root, 1 };
     vbare = (context){ 0, 0, 0, 1 };
 
-    /* Bare */
+    /* Bare. Walk access faults need a bus-error region, which the simulator
+       lacks, so the only access fault checked is the Bare address-width one. */
     add("bare s load", bare, 0x80241000, s_load);
     add("bare s store", bare, 0x80241000, s_store);
     add("bare u fetch", bare, 0x80241000, u_fetch);

@@ -200,3 +200,21 @@ int cpt_model_set_pte(uint64_t root_ppn, int g_stage, uint64_t va, int level, ui
     cpt_model_mem_write((table << 12) + table_index(va, g_stage, level) * 8, pte);
     return 0;
 }
+
+uint64_t cpt_model_pte_address(uint64_t root_ppn, int g_stage, uint64_t va, int level)
+{
+    uint64_t table = root_ppn;
+    int step;
+
+    if (level < 0 || level > 3)
+        return CPT_MODEL_NO_TABLE;
+
+    for (step = 3; step > level; step--) {
+        uint64_t entry = cpt_model_mem_read((table << 12) + table_index(va, g_stage, step) * 8);
+
+        if (!(entry & PTE_V) || (entry & (PTE_R | PTE_X)))
+            return CPT_MODEL_NO_TABLE;
+        table = (entry >> 10) & PTE_PPN_MASK;
+    }
+    return (table << 12) + table_index(va, g_stage, level) * 8;
+}

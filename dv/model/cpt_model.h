@@ -36,6 +36,11 @@ void     cpt_model_alloc_init(uint64_t base, uint64_t limit);
 uint64_t cpt_model_alloc_table(int pages);
 int      cpt_model_set_pte(uint64_t root_ppn, int g_stage, uint64_t va, int level, uint64_t pte);
 
+/* Host address of the PTE at a level on the path of va, following the tables
+   as written, or CPT_MODEL_NO_TABLE where an entry above is not a pointer.
+   Table addresses are taken as host addresses at both stages. */
+uint64_t cpt_model_pte_address(uint64_t root_ppn, int g_stage, uint64_t va, int level);
+
 /* Reference translation */
 void cpt_model_translate(
     uint64_t satp, uint64_t vsatp, uint64_t hgatp,

@@ -303,6 +303,17 @@ static void test_sv48(void)
     expect("vs execute-only", vs, 0x8080605, s_load, fault(PF, 4));
     expect("vs non-canonical", vs, 0x800000000ULL, s_load, fault(PF, 0));
     expect("vs on u page sum", vs, 0xffff800000001ULL, s_load_sum, ok(0x12345, 0, 0x2d, 0, 4));
+
+    /* PTE addresses on a path, 9-bit root index */
+    check_u64("address 4k leaf", "pa", cpt_model_pte_address(0x100, 0, 0x8080604000ULL, 0), 0x103020);
+    check_u64("address level 1", "pa", cpt_model_pte_address(0x100, 0, 0x8080604000ULL, 1), 0x102018);
+    check_u64("address root", "pa", cpt_model_pte_address(0x100, 0, 0x8080604000ULL, 3), 0x100008);
+    check_u64("address 2m leaf", "pa", cpt_model_pte_address(0x100, 0, 0x8080bab000ULL, 1), 0x102028);
+    check_u64("address under 2m leaf", "pa", cpt_model_pte_address(0x100, 0, 0x8080bab000ULL, 0), CPT_MODEL_NO_TABLE);
+    check_u64("address under invalid", "pa", cpt_model_pte_address(0x100, 0, 0x8080c00000ULL, 0), CPT_MODEL_NO_TABLE);
+    check_u64("address unmapped root", "pa", cpt_model_pte_address(0x100, 0, 0x28000000000ULL, 2), CPT_MODEL_NO_TABLE);
+    check_u64("address upper half", "pa", cpt_model_pte_address(0x100, 0, 0xffff800000001000ULL, 3), 0x100800);
+    check_u64("address bad level", "pa", cpt_model_pte_address(0x100, 0, 0x8080604000ULL, 4), CPT_MODEL_NO_TABLE);
 }
 
 static void test_bare(void)
@@ -385,6 +396,13 @@ static void test_g_only(void)
     expect("g invalid leaf", g, 0x2d18040407ULL, s_load, guest_fault(0x2d18040407ULL, 0, 4));
     expect("g misaligned 2m", g, 0x2d18040600ULL, s_load, guest_fault(0x2d18040600ULL, 0, 3));
     expect("g unmapped root", g, 0x0000040407ULL, s_load, guest_fault(0x40407, 0, 1));
+
+    /* PTE addresses on a G path, 11-bit root index */
+    check_u64("g address root", "pa", cpt_model_pte_address(0x200, 1, 0x2d18040403000ULL, 3), 0x202d18);
+    check_u64("g address level 2", "pa", cpt_model_pte_address(0x200, 1, 0x2d18040403000ULL, 2), 0x204008);
+    check_u64("g address leaf", "pa", cpt_model_pte_address(0x200, 1, 0x2d18040403000ULL, 0), 0x206018);
+    check_u64("g address 1g leaf", "pa", cpt_model_pte_address(0x200, 1, 0x3ff80c2020000ULL, 2), 0x207018);
+    check_u64("g address under 512g leaf", "pa", cpt_model_pte_address(0x200, 1, 0x2000012345000ULL, 2), CPT_MODEL_NO_TABLE);
 
     cpt_model_mem_set_error(0x202d18, 2);
     expect("g slverr root", g, 0x2d18040403ULL, s_load, fault(AF, 1));
@@ -474,6 +492,20 @@ static void test_nested(void)
 
     /* Guest table faults */
     expect("nested vs unmapped level 2", n, 0x80e0604, s_load, fault(PF, 10));
+
+    /* A VS pointer whose table lies at or above 2^50 faults on the implicit read */
+    cpt_model_mem_write(0x500010, (0x4000000011ULL << 10) | V);
+    expect("nested vs pointer beyond 50 bits", n, 0x10080604, s_load, guest_fault(0x11, 1, 5));
+    expect("nested vs pointer beyond 50 bits store", n, 0x10080604, s_store, guest_fault(0x11, 1, 5));
+
+    /* VS 512 GiB leaf over a G 512 GiB leaf at G root index 1 */
+    cpt_model_mem_write(0x500018, (0x8000000ULL << 10) | D | A | R | V);
+    cpt_model_set_pte(0x200, 1, 0x8000000000ULL, 3, (0x30000000ULL << 10) | D | A | U | X | W | R | V);
+    check_u64("nested g 512g leaf", "pte", cpt_model_mem_read(0x200008), 0xc0000000dfULL);
+    expect("nested 512g over 512g", n, 0x18012345, s_load, ok(0x30012345, 2, 0x61, 0x6f, 6));
+    expect("nested 512g over 512g store", n, 0x18012345, s_store, fault(PF, 6));
+    check_u64("nested g address 512g leaf", "pa", cpt_model_pte_address(0x200, 1, 0x8012345000ULL, 3), 0x200008);
+    check_u64("nested g address table leaf", "pa", cpt_model_pte_address(0x200, 1, 0x12000, 0), 0x20a090);
 
     /* Implicit G-stage faults on guest table pages */
     cpt_model_set_pte(0x200, 1, 0x12000, 0, (0x502ULL << 10) | A | R | V);

@@ -5,6 +5,8 @@
 // missing, taking an invalid entry first and otherwise the next one round-robin
 // that is not a current context of the snapshot. The indices of the two current
 // contexts are registered and recomputed after every snapshot load or allocation.
+// In a cycle without a fill's allocation, a current context of an active mode
+// that is missing is allocated by the table itself, so the walk caches can use it.
 
 module cpt_context_table
   import cpt_pkg::*;
@@ -12,7 +14,7 @@ module cpt_context_table
     input logic clk,
     input logic rst_n,
 
-    // Only the ASIDs and the VMID of the snapshot name the current contexts
+    // The modes, ASIDs and VMID of the snapshot name the current contexts
     /* verilator lint_off UNUSEDSIGNAL */
     input context_t lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -78,6 +80,11 @@ module cpt_context_table
   logic [NUM_CTX-1:0] entry_write;
   logic load_done_q;
   logic current_update;
+  logic [NUM_CURRENT-1:0] current_active;
+  logic [NUM_CURRENT-1:0] current_missing;
+  logic self_alloc;
+  logic self_virt;
+  logic alloc_any;
 
   // Current contexts of the snapshot
   always_comb begin
@@ -97,8 +104,25 @@ module cpt_context_table
     current_any = current_match[0] | current_match[1];
   end
 
+  // Own allocation of a missing current context, V=0 first
+  assign current_active[0] = lookup_snapshot.satp.mode == MODE_SV48;
+  assign current_active[1] = (lookup_snapshot.vsatp.mode == MODE_SV48) ||
+      (lookup_snapshot.hgatp.mode == MODE_SV48);
+
+  always_comb begin
+    for (int v = 0; v < NUM_CURRENT; v++) begin
+      current_missing[v] = current_active[v] && !(|current_match[v]);
+    end
+  end
+
+  assign self_alloc = !alloc_valid && (|current_missing);
+  assign self_virt = !current_missing[0];
+  assign alloc_any = alloc_valid || self_alloc;
+
   // Allocation lookup
-  assign alloc_key = '{virt: alloc_virt, asid: alloc_asid, vmid: alloc_vmid};
+  assign alloc_key = alloc_valid ?
+      '{virt: alloc_virt, asid: alloc_asid, vmid: alloc_vmid}
+      : current_key[self_virt];
 
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
@@ -135,7 +159,7 @@ module cpt_context_table
     victim[victim_idx] = 1'b1;
   end
 
-  assign alloc_write = alloc_valid && !(|alloc_match);
+  assign alloc_write = alloc_any && !(|alloc_match);
   assign entry_write = alloc_write ? victim : '0;
 
   assign ctx_alloc_idx = (|alloc_match) ? ctx_index(alloc_match) : victim_idx;

@@ -60,6 +60,8 @@ module cpt_context_table_checker
   logic [1:0][NUM_CTX-1:0] current_vm_match;
   logic [NUM_CTX-1:0] alloc_match;
   logic settled;
+  logic [1:0] current_active;
+  logic [1:0] current_missing;
   logic load_q1;
   logic load_q2;
 
@@ -74,6 +76,16 @@ module cpt_context_table_checker
         current_vm_match[v][i] = entry_valid_q[i] && entry_q[i][KEY_W-1] == current_key[v][KEY_W-1] &&
             entry_q[i][VMID_W-1:0] == current_key[v][VMID_W-1:0];
       end
+    end
+  end
+
+  assign current_active[0] = lookup_snapshot.satp.mode == MODE_SV48;
+  assign current_active[1] = lookup_snapshot.vsatp.mode == MODE_SV48 ||
+      lookup_snapshot.hgatp.mode == MODE_SV48;
+
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      current_missing[v] = current_active[v] && current_match[v] == '0;
     end
   end
 
@@ -94,12 +106,32 @@ module cpt_context_table_checker
       entry_q[ctx_evict_idx] != current_key[1])
   else note_failure("a_evict_not_current");
 
-  // Eviction only for a new context, of a valid entry, and only when the table is full
+  // Eviction only for a new context, of a valid entry, and only when the table
+  // is full. Without a fill's allocation, the table allocates a missing current
+  // context itself.
   a_evict_needed :
   assert property (@(posedge clk) disable iff (!checking_q)
       ctx_evict_valid |->
-      alloc_valid && alloc_match == '0 && &entry_valid_q && ctx_evict_idx == ctx_alloc_idx)
+      (alloc_valid ? alloc_match == '0 : |current_missing) && &entry_valid_q &&
+      ctx_evict_idx == ctx_alloc_idx)
   else note_failure("a_evict_needed");
+
+  for (genvar v = 0; v < 2; v++) begin : g_own_alloc
+    a_own_alloc :
+    assert property (@(posedge clk) disable iff (!checking_q)
+        !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
+        !$stable(
+        lookup_snapshot
+    ) || |current_match[v])
+    else note_failure("a_own_alloc");
+  end
+
+  a_own_alloc_quiet :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      !alloc_valid && current_missing == '0 |=> $stable(
+      entry_valid_q
+  ))
+  else note_failure("a_own_alloc_quiet");
 
   a_no_evict_with_room :
   assert property (@(posedge clk) disable iff (!checking_q)

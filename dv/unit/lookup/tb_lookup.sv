@@ -514,6 +514,11 @@ module tb_lookup;
     return {1'b1, snapshot_model.vsatp.asid, snapshot_model.hgatp.vmid};
   endfunction
 
+  function automatic bit mode_active(input int virt);
+    if (virt == 0) return snapshot_model.satp.mode == MODE_SV48;
+    return snapshot_model.vsatp.mode == MODE_SV48 || snapshot_model.hgatp.mode == MODE_SV48;
+  endfunction
+
   task automatic clear_model();
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int t = 0; t < 8; t++) book[p][t].valid = 0;
@@ -937,7 +942,24 @@ module tb_lookup;
         int victim;
         bit any_invalid;
         logic [ASID_W+VMID_W:0] alloc_key;
+        bit own_alloc;
         alloc_key = {alloc_virt, alloc_asid, alloc_vmid};
+        own_alloc = 0;
+        if (!alloc_valid) begin
+          // Without a fill's allocation, the table allocates a missing current
+          // context of an active mode itself, V=0 first
+          for (int v = 1; v >= 0; v--) begin
+            bit present;
+            present = 0;
+            for (int i = 0; i < NUM_CTX; i++) begin
+              if (mirror_valid[i] && mirror_key[i] == current_key(v)) present = 1;
+            end
+            if (mode_active(v) && !present) begin
+              own_alloc = 1;
+              alloc_key = current_key(v);
+            end
+          end
+        end
         for (int i = 0; i < NUM_CTX; i++) begin
           bit vm_hit;
           bit match_expect;
@@ -993,7 +1015,7 @@ module tb_lookup;
             end
           end
         end
-        if (alloc_valid) begin
+        if (alloc_valid || own_alloc) begin
           count_alloc++;
           found = -1;
           any_invalid = 0;

@@ -12,7 +12,6 @@ Features not built yet
 - The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
 - The model counterexample cases in ``dv/tests/cases/`` (``model_ring_*`` and ``model_pipe_*``) do not run in any testbench yet, because the shootdown engine and the ring node they drive are not in the top level.
 - A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
-- The confirmation of the model's Sv48 and Sv48x4 translations on a RISC-V simulator has not been written.
 - ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not exist yet.
 
 Targets at risk
@@ -23,6 +22,8 @@ Targets at risk
 
 Weaknesses found by review and tests
 -------------------------------------
+
+- The cross-check on Spike (``make xcheck``) cannot test access faults on page-table reads, because the simulator has no bus-error region. Its one access-fault case (Bare, address bits 63:56 set) is weak, because Spike faults on any address without memory behind it.
 
 - Synthesis lint warns on every clock-gated register bank whose enable comes from a flop clocked on the same edge. This is correct with real clock gates and in RTL simulation, but a zero-delay gate-level simulation could race. No gate-level simulation has been run.
 - The range TLB raises its fill ready during reset, and a fill does not remove an older entry that overlaps it (the lowest index wins a multiple hit). Both are harmless with the range walker's reset and lookup rules, which are not built yet.

@@ -12,12 +12,13 @@ Features not built yet
 - The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
 - The model counterexample cases in ``dv/tests/cases/`` (``model_ring_*`` and ``model_pipe_*``) do not run in any testbench yet, because the shootdown engine and the ring node they drive are not in the top level.
 - A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
-- ``make coverage``, ``make formal``, ``make synth`` and ``make pnr`` do not exist yet.
+- ``make coverage``, ``make formal`` and ``make pnr`` do not exist yet.
 
 Targets at risk
 ---------------
 
-- The 38,000-cell target is likely to be missed. There is no ``make synth`` yet. One-off synthesis runs of single units at the slow corner, outside any make target, gave about 6,300 cells for ``cpt_lookup``, 2,100 for ``cpt_context_table``, 10,400 for ``cpt_page_tlb``, 11,000 for ``cpt_range_tlb`` and 5,100 to 5,400 for each ``cpt_walk_cache``. These units alone come to about 40,000. The largest contributors are the 1,024 valid flops of the page TLB (asynchronous-reset flops in ASAP7 have only an inverted output, so each bit costs about four cells), the two copies of the 345-bit context (the sampled input and the snapshot) in the front end, and the duplicate comparators of the walk cache.
+- The 38,000-cell target is missed. ``make synth`` (slow corner, RVT) gives 29,177 cells for the top as it stands at commit 22d3969, which does not yet contain the range TLB (``make synth SYNTH_TOP=cpt_range_tlb``: 10,332 cells) or the range walker, shootdown engine, ring node and registers (about 6,000 more by the plan's estimate). That is about 45,500 for the whole block. The largest items are the 1,024 page-TLB valid flops, each with its own enable, the range TLB's 4,320 entry flops and 64 comparators, the second comparator set of each walk cache, and the two 345-bit context copies in the front end. Three measured changes would bring it to about 37,500: removing the sampled context copy in the front end (in progress), dropping the walk caches' duplicate-check comparators, and keeping the page-TLB valid bits in the spare bits of the SRAM rows with a generation tag. The last one changes the architecture (scans then write the SRAM, which costs shootdown cycles) and needs a design review first.
+- ``make synth`` reports 121 endpoints in the page walker's walk-cache lookup that miss 1,739 ps by up to 184 ps in its static report without buffering, while its own estimate with buffering calls the clock met with 15 ps to spare. The range TLB alone misses by up to 211 ps the same way, on the shootdown compare-select path. No layout has been run, so these paths are open until ``make pnr`` exists.
 - The walk answer runs combinationally from the AXI beat register through the PTE checks into the front end's permission check and response storage. No timing run covers it yet.
 
 Weaknesses found by review and tests

@@ -235,6 +235,10 @@ module cpt_walk_step
       step_result.fault_early = RESULT_GUEST_PAGE_FAULT;
       step_result.gpa_page = walk_s1_root_ppn[PN_W-1:0];
       step_result.implicit_access = 1'b1;
+    end else if (pte_err && nested && walk_g_active && !walk_implicit) begin
+      // Found in the final GPA's translation, so it ranks below the stage-1 check
+      step_result.fault_late = RESULT_ACCESS_FAULT;
+      step_result.perm_s1 = walk_s1_perm;
     end else if (pte_err) begin
       step_result.fault_early = RESULT_ACCESS_FAULT;
     end else if (walk_g_active) begin

@@ -105,13 +105,11 @@ module tb_page_walker;
       .sd_walker_wc_inv_ctx      (sd_walker_wc_inv_ctx)
   );
 
-  // Context indices are not used by the walker yet
-  assign ctx_cur_valid = '0;
-  assign ctx_cur_idx = '0;
-  assign ctx_evict_valid = 1'b0;
-  assign ctx_evict_idx = '0;
-  assign sd_walker_wc_inv_valid = 1'b0;
-  assign sd_walker_wc_inv_ctx = '0;
+  // Current contexts, low while a test keeps the walk caches out of use
+  localparam logic [CTX_W-1:0] CTX_S = 3'd5;
+  localparam logic [CTX_W-1:0] CTX_V = 3'd2;
+
+  assign ctx_cur_idx = {CTX_V, CTX_S};
 
   cpt_axi_read u_axi_read (
       .clk                  (clk),
@@ -201,6 +199,7 @@ module tb_page_walker;
   // Expected fills, in answer order; the queue may drop any of them
   fill_t fill_expect[$];
   int unsigned fills = 0;
+  int unsigned split_fills = 0;
   int unsigned fill_drops = 0;
   int unsigned fill_ready_percent = 100;
   fill_t last_fill;
@@ -230,43 +229,68 @@ module tb_page_walker;
   int unsigned range_bursts = 0;
 
   // Expected walk outcome, from the reference walk on the current memory
+  int unsigned kind_count[string];
+
   function automatic void expect_walk(input miss_t miss, output walk_result_t result,
                                       output bit fill_valid, output fill_t fill);
-    ref_walk_t walk;
+    ref_full_t walk;
     bit [43:0] root;
     bit virt = miss.xlate != XLATE_S;
     result = '0;
     fill = '0;
-    fill_valid = 0;
-    if (!(miss.xlate inside {XLATE_S, XLATE_VS})) begin
-      // Nested regimes end at start with an access fault until they are built
-      result.fault_early = RESULT_ACCESS_FAULT;
-      return;
-    end
     root = virt ? lookup_snapshot.vsatp.ppn : lookup_snapshot.satp.ppn;
-    walk = ref_sv48(root, miss.page[35:0]);
-    case (walk.kind)
-      REF_PAGE_FAULT:   result.fault_early = RESULT_PAGE_FAULT;
-      REF_ACCESS_FAULT: result.fault_early = RESULT_ACCESS_FAULT;
-      default: begin
-        int fill_level = (walk.level > 2) ? 2 : walk.level;
-        result.fault_early = RESULT_OK;
-        result.fault_late = RESULT_OK;
-        result.ppn = walk.ppn;
-        result.size = page_size_e'(fill_level);
-        result.perm_s1 = pte_perm_t'(walk.leaf[7:1]);
-        fill_valid = walk.leaf[FLAG_A];
-        fill.stage = virt ? STAGE_VS : STAGE_S;
-        fill.asid = virt ? lookup_snapshot.vsatp.asid : lookup_snapshot.satp.asid;
-        fill.vmid = virt ? lookup_snapshot.hgatp.vmid : '0;
-        fill.page = miss.page & ~((38'd1 << (9 * fill_level)) - 1);
-        fill.size = page_size_e'(fill_level);
-        fill.leaf_size = page_size_e'(walk.level);
-        // A 512 GiB leaf is cached as the 1 GiB piece holding the page
-        fill.ppn = walk.ppn & ~((44'd1 << (9 * fill_level)) - 1);
-        fill.perm_s1 = pte_perm_t'(walk.leaf[7:1]);
-      end
+    walk = ref_walk(miss.xlate, miss.page, root, lookup_snapshot.hgatp.ppn);
+    result.fault_early = walk.fault_early;
+    result.fault_late = walk.fault_late;
+    result.ppn = walk.ppn;
+    result.size = page_size_e'(walk.size);
+    result.perm_s1 = pte_perm_t'(walk.perm_s1);
+    result.perm_g = pte_perm_t'(walk.perm_g);
+    result.gpa_page = walk.gpa_page;
+    result.implicit_access = walk.implicit_access;
+    fill_valid = walk.fill && walk.fault_early == RESULT_OK && walk.fault_late == RESULT_OK;
+    unique case (miss.xlate)
+      XLATE_S:  fill.stage = STAGE_S;
+      XLATE_VS: fill.stage = STAGE_VS;
+      XLATE_G:  fill.stage = STAGE_G;
+      default:  fill.stage = STAGE_VSG;
     endcase
+    fill.asid = virt ? lookup_snapshot.vsatp.asid : lookup_snapshot.satp.asid;
+    fill.vmid = virt ? lookup_snapshot.hgatp.vmid : '0;
+    fill.page = miss.page & ~((38'd1 << (9 * walk.size)) - 1);
+    fill.size = page_size_e'(walk.size);
+    fill.leaf_size = page_size_e'(miss.xlate == XLATE_G ? walk.g_level : walk.s1_level);
+    // A 512 GiB leaf is cached as the 1 GiB piece holding the page
+    fill.ppn = walk.ppn & ~((44'd1 << (9 * walk.size)) - 1);
+    fill.perm_s1 = pte_perm_t'(walk.perm_s1);
+    fill.perm_g = pte_perm_t'(walk.perm_g);
+  endfunction
+
+  function automatic string kind_name(input xlate_e xlate, input walk_result_t r);
+    string name = $sformatf("%s %s/%s", xlate.name(), r.fault_early.name(), r.fault_late.name());
+    if (r.implicit_access) name = {name, " implicit"};
+    if (r.fault_early == RESULT_OK && r.fault_late == RESULT_OK) begin
+      name = {name, $sformatf(" size %0d", r.size)};
+    end
+    return name;
+  endfunction
+
+  function automatic bit result_matches(input xlate_e xlate, input walk_result_t got,
+                                        input walk_result_t want);
+    bit guest_fault = got.fault_early == RESULT_GUEST_PAGE_FAULT ||
+        (got.fault_early == RESULT_OK && got.fault_late == RESULT_GUEST_PAGE_FAULT);
+    if (got.fault_early != want.fault_early || got.fault_late != want.fault_late) return 0;
+    if (guest_fault && (got.gpa_page != want.gpa_page ||
+                        got.implicit_access != want.implicit_access)) begin
+      return 0;
+    end
+    if (!guest_fault && got.implicit_access) return 0;
+    if (want.fault_early != RESULT_OK) return 1;
+    if (got.perm_s1 != want.perm_s1) return 0;
+    if (want.fault_late != RESULT_OK) return 1;
+    if (xlate inside {XLATE_G, XLATE_VSG} && got.gpa_page != want.gpa_page) return 0;
+    if (xlate inside {XLATE_S, XLATE_VS} && got.gpa_page != '0) return 0;
+    return got.ppn == want.ppn && got.size == want.size && got.perm_g == want.perm_g;
   endfunction
 
   function automatic int free_slot();
@@ -360,38 +384,15 @@ module tb_page_walker;
             check(slot_busy[s] && slot_sent[s], $sformatf(
                   "answer for slot %0d, which has no miss", s));
             expect_walk(slot_miss[s], expected, fill_valid, fill);
-            check(
-                walker_lookup_ans.fault_early == expected.fault_early &&
-                  walker_lookup_ans.fault_late == RESULT_OK,
-                $sformatf(
-                "slot %0d %s page %h: result %s/%s, expected %s",
-                s,
-                slot_miss[s].xlate.name(),
-                slot_miss[s].page,
-                walker_lookup_ans.fault_early.name(),
-                walker_lookup_ans.fault_late.name(),
-                expected.fault_early.name()
-                ));
-            if (expected.fault_early == RESULT_OK) begin
-              check(
-                  walker_lookup_ans.ppn == expected.ppn && walker_lookup_ans.size == expected.size &&
-                    walker_lookup_ans.perm_s1 == expected.perm_s1 && walker_lookup_ans.perm_g == '0,
-                  $sformatf(
-                  "slot %0d page %h: ppn %h size %0d perm %b, expected %h %0d %b",
+            check(result_matches(slot_miss[s].xlate, walker_lookup_ans, expected), $sformatf(
+                  "slot %0d %s page %h: %p, expected %p",
                   s,
+                  slot_miss[s].xlate.name(),
                   slot_miss[s].page,
-                  walker_lookup_ans.ppn,
-                  walker_lookup_ans.size,
-                  walker_lookup_ans.perm_s1,
-                  expected.ppn,
-                  expected.size,
-                  expected.perm_s1
+                  walker_lookup_ans,
+                  expected
                   ));
-            end
-            if (slot_miss[s].xlate inside {XLATE_S, XLATE_VS}) begin
-              check(walker_lookup_ans.gpa_page == '0 && !walker_lookup_ans.implicit_access,
-                    "single-stage answer carries a GPA");
-            end
+            if (attached == 1) kind_count[kind_name(slot_miss[s].xlate, expected)]++;
             if (attached == 1 && fill_valid) fill_expect.push_back(fill);
             last_answer_miss = slot_miss[s];
             slot_busy[s] = 0;
@@ -425,6 +426,9 @@ module tb_page_walker;
               ));
         last_fill = walker_ptlb_fill;
         fills++;
+        if (walker_ptlb_fill.stage == STAGE_VSG && walker_ptlb_fill.size < walker_ptlb_fill.leaf_size) begin
+          split_fills++;
+        end
       end else begin
         check(!walker_rwalk_trigger_valid, "range-walker trigger without a fill");
       end
@@ -1110,6 +1114,304 @@ module tb_page_walker;
     error_word.delete();
   endtask
 
+  // Nested walks
+
+  bit [43:0] g_root;
+  bit [37:0] vs_root_gpa;
+
+  // GPA page at the base of a 512 GiB guest region
+  function automatic bit [37:0] guest_region(input int region);
+    return {11'(region), 27'd0};
+  endfunction
+
+  task automatic set_nested_context();
+    bit [37:0] next_gpa = guest_region(1);
+    g_root = new_g_root();
+    vs_root_gpa = next_gpa;
+    guest_table_at(g_root, vs_root_gpa);
+    lookup_snapshot.vsatp.ppn  = 44'(vs_root_gpa);
+    lookup_snapshot.hgatp.mode = MODE_SV48;
+    // The low two bits of hgatp.PPN are ignored for the 16 KiB root
+    lookup_snapshot.hgatp.ppn  = g_root | 44'd2;
+  endtask
+
+  task automatic wc_invalidate(input logic [NUM_CTX-1:0] contexts);
+    @(negedge clk);
+    sd_walker_wc_inv_valid = 1'b1;
+    sd_walker_wc_inv_ctx   = contexts;
+    @(negedge clk);
+    sd_walker_wc_inv_valid = 1'b0;
+    sd_walker_wc_inv_ctx   = '0;
+  endtask
+
+  task automatic ctx_evict(input logic [CTX_W-1:0] index);
+    @(negedge clk);
+    ctx_evict_valid = 1'b1;
+    ctx_evict_idx   = index;
+    @(negedge clk);
+    ctx_evict_valid = 1'b0;
+  endtask
+
+  // AXI reads of one walk, run alone
+  task automatic walk_alone(input xlate_e xlate, input logic [PN_W-1:0] page,
+                            output int unsigned reads);
+    int unsigned reads_at_start = u_memory.ar_count;
+    send(xlate, page);
+    wait_quiet();
+    reads = u_memory.ar_count - reads_at_start;
+  endtask
+
+  // Maps a VS+G page with its own guest regions for tables and data
+  function automatic void map_nested(
+      input logic [PN_W-1:0] page, input int region, input int s1_level, input int g_level,
+      output longint unsigned vs_gpa_of[4], output bit [37:0] data_gpa);
+    bit [37:0] next_gpa = guest_region(region);
+    bit [63:0] leaf;
+    bit [37:0] data_base = guest_region(region + 1);
+    // The final GPA keeps the page's offset inside the VS superpage, so the G
+    // leaf is placed around that GPA
+    data_gpa = data_base | 38'(rand64() & ((64'd1 << 27) - 1));
+    data_gpa = (data_gpa & ~((38'd1 << (9 * s1_level)) - 1)) |
+        (page & ((38'd1 << (9 * s1_level)) - 1));
+    leaf = make_pte(44'(data_gpa) & ~((44'd1 << (9 * s1_level)) - 1), leaf_flags(1));
+    leaf[FLAG_R] = 1;
+    vs_map(g_root, vs_root_gpa, page[35:0], s1_level, leaf, next_gpa, vs_gpa_of);
+    g_map(g_root, data_gpa, g_level, make_pte(random_ppn(g_level), 8'hd7 | 8'(rand_below(2) << 3)));
+  endfunction
+
+  task automatic test_nested_reads();
+    logic [PN_W-1:0] page = random_page(400);
+    logic [PN_W-1:0] s_page = random_page(401);
+    longint unsigned vs_gpa_of[4];
+    bit [37:0] data_gpa;
+    int unsigned reads;
+    int unsigned cold;
+    $display("test: nested read counts and walk caches");
+    memory_fast();
+    set_nested_context();
+    map_nested(page, 10, 0, 0, vs_gpa_of, data_gpa);
+    map_page(root_s, s_page[35:0], 0, make_pte(random_ppn(0), 8'hc3));
+
+    // Without caches: 24 reads nested, 4 for the G stage alone
+    ctx_cur_valid = '0;
+    walk_alone(XLATE_VSG, page, reads);
+    check(reads == 24, $sformatf("nested walk without caches: %0d reads", reads));
+    walk_alone(XLATE_G, data_gpa, reads);
+    check(reads == 4, $sformatf("G-stage walk without caches: %0d reads", reads));
+
+    // A repeated walk hits both caches. A cold walk already reuses the G-stage
+    // pointers of its first VS table for the two below it, which share a region.
+    ctx_cur_valid = 2'b11;
+    wc_invalidate('1);
+    walk_alone(XLATE_VSG, page, cold);
+    walk_alone(XLATE_VSG, page, reads);
+    $display("nested walk: %0d reads cold, %0d warm", cold, reads);
+    check(cold < 24 && reads < cold, $sformatf("warm nested walk: %0d reads", reads));
+    walk_alone(XLATE_S, s_page, reads);
+    walk_alone(XLATE_S, s_page, reads);
+    check(reads < 4, $sformatf("warm S walk: %0d reads", reads));
+
+    // Invalidation by context clears both caches of that context only
+    wc_invalidate(NUM_CTX'(1) << CTX_V);
+    walk_alone(XLATE_VSG, page, reads);
+    check(reads == cold, $sformatf("nested walk after invalidation: %0d reads", reads));
+    walk_alone(XLATE_S, s_page, reads);
+    check(reads < 4, $sformatf("S walk after a V=1 invalidation: %0d reads", reads));
+
+    // So does an eviction of the context index
+    walk_alone(XLATE_VSG, page, reads);
+    ctx_evict(CTX_V);
+    walk_alone(XLATE_VSG, page, reads);
+    check(reads == cold, $sformatf("nested walk after eviction: %0d reads", reads));
+
+    // A current context that is not valid keeps the caches out of use
+    ctx_cur_valid = 2'b01;
+    walk_alone(XLATE_VSG, page, reads);
+    check(reads == 24, $sformatf("nested walk without a context: %0d reads", reads));
+    ctx_cur_valid = 2'b11;
+
+    // A VS root beyond the 50-bit guest space ends at the start
+    lookup_snapshot.vsatp.ppn = 44'(vs_root_gpa) | (44'd1 << 41);
+    walk_alone(XLATE_VSG, page, reads);
+    check(reads == 0, "VS root beyond the guest space read memory");
+    lookup_snapshot.vsatp.ppn = 44'(vs_root_gpa);
+  endtask
+
+  // Corrupts one PTE into an access-independent fault, or clears a G leaf's
+  // U, R or A bit, which only implicit reads check
+  function automatic bit [63:0] corrupt(input bit [63:0] pte, input int level);
+    bit is_leaf = pte[FLAG_R] || pte[FLAG_X];
+    unique case (rand_below(
+        4
+    ))
+      0: pte[FLAG_V] = 0;
+      1: pte[54+rand_below(10)] = 1;
+      2: begin
+        if (is_leaf) pte[FLAG_U] = 0;
+        else pte[FLAG_U+2*rand_below(2)] = 1;
+      end
+      default: begin
+        if (is_leaf && rand_below(2) == 0) pte[FLAG_A] = 0;
+        else if (is_leaf) {pte[FLAG_R], pte[FLAG_X]} = 2'b01;
+        else if (level == 0) pte[FLAG_V] = 0;
+        else pte[FLAG_D] = 1;
+      end
+    endcase
+    return pte;
+  endfunction
+
+  task automatic test_nested_random(input int count);
+    miss_t pool  [$];
+    string wanted[$];
+    $display("test: nested walks, %0d misses", count);
+    ctx_cur_valid = 2'b11;
+    for (int p = 0; p < 60; p++) begin
+      int region = 20 + 2 * p;
+      int s1_level = rand_below(4);
+      int g_level = rand_below(4);
+      int fault = p % 8;
+      bit axi_error = (p / 8) % 2 == (p % 2);
+      longint unsigned vs_gpa_of[4];
+      bit [37:0] data_gpa;
+      logic [PN_W-1:0] page = random_page(420 + p);
+      if (p % 5 == 4) begin
+        // G stage alone
+        data_gpa = guest_region(region) | 38'(rand64() & ((64'd1 << 27) - 1));
+        g_map(g_root, data_gpa, g_level, make_pte(random_ppn(g_level), 8'hd7));
+        if (fault >= 5) begin
+          int level = g_level + rand_below(4 - g_level);
+          longint unsigned addr = g_pte_addr_at(g_root, data_gpa, level);
+          if (fault == 7) error_word[addr>>3] = 1;
+          else mem_write(addr, corrupt(mem_read(addr), level));
+        end
+        pool.push_back('{xlate: XLATE_G, page: data_gpa});
+        continue;
+      end
+      // Clean pages take every pair of leaf levels whose sizes differ
+      if (fault == 0) begin
+        s1_level = (p / 8) % 4;
+        g_level  = 3 - s1_level;
+      end
+      if (fault inside {1, 2}) s1_level = rand_below(3);
+      if (fault == 5) s1_level = rand_below(2);
+      map_nested(page, region, s1_level, g_level, vs_gpa_of, data_gpa);
+      unique case (fault)
+        1, 2: begin
+          // G-stage fault on the implicit read of a VS table below the root
+          if (s1_level < 3) begin
+            int table_level = s1_level + rand_below(3 - s1_level);
+            bit [37:0] table_gpa = 38'(vs_gpa_of[table_level] >> 12);
+            int level = rand_below(4);
+            longint unsigned addr = g_pte_addr_at(g_root, table_gpa, level);
+            if (fault == 2 && axi_error) error_word[addr>>3] = 1;
+            else mem_write(addr, corrupt(mem_read(addr), level));
+          end
+        end
+        3: begin
+          // G-stage fault on the final GPA
+          int level = g_level + rand_below(4 - g_level);
+          longint unsigned addr = g_pte_addr_at(g_root, data_gpa, level);
+          if (axi_error) error_word[addr>>3] = 1;
+          else mem_write(addr, corrupt(mem_read(addr), level));
+        end
+        4: begin
+          // Final GPA beyond the 50-bit guest space
+          longint unsigned addr = guest_addr_to_host(vs_gpa_of[s1_level]);
+          mem_write(addr, mem_read(addr) | (64'd1 << (PPN_LSB + 40)));
+        end
+        5: begin
+          // VS table pointer beyond the 50-bit guest space
+          if (s1_level < 2) begin
+            longint unsigned addr = guest_addr_to_host(vs_gpa_of[s1_level+1]);
+            mem_write(addr, mem_read(addr) | (64'd1 << (PPN_LSB + 39)));
+          end
+        end
+        6: begin
+          // VS leaf fault
+          longint unsigned addr = guest_addr_to_host(vs_gpa_of[s1_level]);
+          mem_write(addr, corrupt(mem_read(addr), s1_level));
+        end
+        default: ;
+      endcase
+      pool.push_back('{xlate: XLATE_VSG, page: page});
+    end
+    wc_invalidate('1);
+
+    for (int i = 0; i < count; i++) begin
+      miss_t miss = pool[rand_below(pool.size())];
+      if (i % 50 == 0) begin
+        u_memory.latency_min = 1 + rand_below(4);
+        u_memory.latency_max = u_memory.latency_min + rand_below(30);
+        u_memory.ar_ready_percent = 30 + rand_below(71);
+        u_memory.r_gap_percent = rand_below(50);
+        fill_ready_percent = 20 + rand_below(81);
+      end
+      send(miss.xlate, miss.page);
+      if (rand_below(40) == 0) begin
+        bump_cmd_next = make_cmd(OP_INV_GPA, 0, 1, '0, 0, lookup_snapshot.hgatp.vmid, '0, '1);
+        bump_pending  = 1;
+      end
+      idle_cycles(rand_below(6));
+    end
+    wait_quiet();
+    error_word.delete();
+
+    wanted = '{
+        "XLATE_VSG RESULT_GUEST_PAGE_FAULT/RESULT_OK implicit",
+        "XLATE_VSG RESULT_OK/RESULT_GUEST_PAGE_FAULT",
+        "XLATE_VSG RESULT_OK/RESULT_ACCESS_FAULT",
+        "XLATE_VSG RESULT_ACCESS_FAULT/RESULT_OK",
+        "XLATE_VSG RESULT_PAGE_FAULT/RESULT_OK",
+        "XLATE_VSG RESULT_OK/RESULT_OK size 0",
+        "XLATE_VSG RESULT_OK/RESULT_OK size 1",
+        "XLATE_VSG RESULT_OK/RESULT_OK size 2",
+        "XLATE_G RESULT_GUEST_PAGE_FAULT/RESULT_OK",
+        "XLATE_G RESULT_OK/RESULT_OK size 0",
+        "XLATE_G RESULT_OK/RESULT_OK size 2"
+    };
+    foreach (kind_count[name]) $display("  %0d answers: %s", kind_count[name], name);
+    foreach (wanted[k]) begin
+      check(kind_count.exists(wanted[k]), $sformatf("no answer of kind %s", wanted[k]));
+    end
+    check(split_fills != 0, "no combined fill smaller than its VS leaf");
+  endtask
+
+  // Random accesses in a 1 GiB guest region with 4 KiB pages at both stages
+  task automatic test_read_average();
+    logic [PN_W-1:0] pages[$];
+    bit [37:0] next_gpa = guest_region(900);
+    bit [37:0] data_base = guest_region(901);
+    int unsigned before_reads;
+    int unsigned before_answers;
+    real average;
+    $display("test: reads per nested walk, random accesses in 1 GiB");
+    memory_fast();
+    ctx_cur_valid = 2'b11;
+    for (int i = 0; i < 800; i++) begin
+      logic [PN_W-1:0] page = page_in(600, 27'(rand64() & ((64'd1 << 18) - 1)));
+      bit [37:0] data_gpa = data_base | 38'(rand64() & ((64'd1 << 18) - 1));
+      longint unsigned vs_gpa_of[4];
+      vs_map(g_root, vs_root_gpa, page[35:0], 0, make_pte(44'(data_gpa), 8'hd7), next_gpa,
+             vs_gpa_of);
+      g_map(g_root, data_gpa, 0, make_pte(random_ppn(0), 8'hd7));
+      pages.push_back(page);
+    end
+    wc_invalidate('1);
+    for (int i = 0; i < 100; i++) send(XLATE_VSG, pages[rand_below(pages.size())]);
+    wait_quiet();
+    before_reads   = u_memory.ar_count;
+    before_answers = answers;
+    for (int i = 0; i < 600; i++) begin
+      send(XLATE_VSG, pages[rand_below(pages.size())]);
+      idle_cycles(rand_below(3));
+    end
+    wait_quiet();
+    average = real'(u_memory.ar_count - before_reads) / real'(answers - before_answers);
+    $display("reads per nested walk: %0.2f over %0d walks (target 8 or fewer)", average,
+             answers - before_answers);
+    check(average <= 8.0, $sformatf("%0.2f reads per nested walk", average));
+  endtask
+
   int unsigned seed = 1;
 
   initial begin
@@ -1124,6 +1426,11 @@ module tb_page_walker;
     sd_walker_cmd = '0;
     rwalk_axi_req_valid = 1'b0;
     rwalk_axi_req_addr = '0;
+    ctx_cur_valid = '0;
+    ctx_evict_valid = 1'b0;
+    ctx_evict_idx = '0;
+    sd_walker_wc_inv_valid = 1'b0;
+    sd_walker_wc_inv_ctx = '0;
     #1;
     rst_n = 1'b0;
     link_rst_n = 1'b0;
@@ -1147,6 +1454,9 @@ module tb_page_walker;
     test_core_reset();
     test_full_reset();
     test_random(600);
+    test_nested_reads();
+    test_nested_random(1500);
+    test_read_average();
 
     check(u_memory.protocol_errors == 0, "memory saw no protocol error");
     $display(

@@ -4,10 +4,6 @@
 // The shootdown engine, the ring node and the registers will read these. Until
 // then the top ties their outputs off and leaves the inputs open.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'node_id'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'fence_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'fence_req'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'itlb_inv_ack'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'dtlb_inv_ack'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwrite'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'paddr'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwdata'"
@@ -19,16 +15,15 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_start'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_out_ready'"
 
 // Unit outputs for the shootdown engine, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'lookup_sd_idle'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'lookup_sd_resp_pending'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ctx_sd_match'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ctx_sd_vm_match'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_epoch'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_inv_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_inv_done'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ptlb_sd_split_possible'"
+
+// Shootdown engine outputs for the ring node and registers, not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_ring_cmd_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_ring_done'"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_busy'"
 
 // Unit outputs for the range walker, not yet built
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'rtlb_rwalk_fill_ready'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger_valid'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger'"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_req_ready'"

@@ -5,3 +5,4 @@ rtl/checkers/cpt_page_tlb_checker.sv
 rtl/checkers/cpt_walk_cache_checker.sv
 rtl/checkers/cpt_page_walker_checker.sv
 rtl/checkers/cpt_axi_read_checker.sv
+rtl/checkers/cpt_shootdown_checker.sv

@@ -1,0 +1,170 @@
+// Ring node assertions
+
+// The lint tool counts rst_n in disable iff as a synchronous use of an
+// asynchronous reset, which is intended here.
+/* verilator lint_off SYNCASYNCNET */
+
+module cpt_ring_node_checker
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic              ring_in_ready,
+    input logic              ring_out_valid,
+    input logic              ring_out_ready,
+    input logic [FLIT_W-1:0] ring_out_flit,
+    input logic              ring_out_start,
+
+    input logic             regs_ring_push_valid,
+    input logic             ring_regs_push_ready,
+    input logic [SEQ_W-1:0] regs_ring_push_seq,
+    input logic             ring_regs_retire_valid,
+    input logic [SEQ_W-1:0] ring_regs_retire_seq,
+
+    input logic ring_sd_cmd_valid,
+    input logic sd_ring_cmd_ready,
+    input cmd_t ring_sd_cmd,
+    input logic sd_ring_done,
+
+    input logic [1:0] rx_count,
+    input logic [1:0] rx_held,
+    input logic [1:0] hold_state,
+    input logic [2:0] sent_count,
+    input logic [2:0] queue_count,
+    input logic       purging,
+    input logic [1:0] load
+);
+
+  localparam logic [1:0] HOLD_EMPTY = 2'd0;
+  localparam logic [1:0] LOAD_LOCAL = 2'd2;
+  localparam int unsigned OP_LSB = 61;
+
+  logic             engine_busy_q;
+  logic             applied_q;
+  logic [      1:0] flits_left_q;
+  logic             retired_once_q;
+  logic [SEQ_W-1:0] last_retired_q;
+  logic             flit_sent;
+
+  assign flit_sent = ring_out_valid && ring_out_ready;
+
+  // Checker state: engine occupancy, frame position and the last retirement
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_busy_q  <= 1'b0;
+      applied_q      <= 1'b0;
+      flits_left_q   <= '0;
+      retired_once_q <= 1'b0;
+      last_retired_q <= '0;
+    end else begin
+      if (ring_sd_cmd_valid && sd_ring_cmd_ready) engine_busy_q <= 1'b1;
+      else if (sd_ring_done) engine_busy_q <= 1'b0;
+
+      if (sd_ring_done) applied_q <= 1'b1;
+      else if (flit_sent && ring_out_start) applied_q <= 1'b0;
+
+      if (flit_sent) begin
+        if (ring_out_start) flits_left_q <= (ring_out_flit[OP_LSB+:3] == 3'd0) ? 2'd0 : 2'd2;
+        else flits_left_q <= flits_left_q - 1'b1;
+      end
+
+      if (ring_regs_retire_valid) begin
+        retired_once_q <= 1'b1;
+        last_retired_q <= ring_regs_retire_seq;
+      end
+    end
+  end
+
+  // Link handshakes
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_out_valid && !ring_out_ready |=> ring_out_valid && $stable(
+      ring_out_flit
+  ) && $stable(
+      ring_out_start
+  ));
+
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_sd_cmd_valid && !sd_ring_cmd_ready |=> ring_sd_cmd_valid && $stable(
+      ring_sd_cmd
+  ));
+
+  // Framing: a header, then two page flits unless it is a marker
+  a_start_on_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_sent |-> ring_out_start == (flits_left_q == 2'd0));
+
+  a_refuse_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !ring_in_ready |-> rx_count == 2'd2);
+
+  a_no_flit_past_full :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_count <= 2'd2 && rx_held <= 2'd2);
+
+  // Occupancy: the hold register is either the engine's or the forwarding
+  // register, never both
+  a_three_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(rx_count) + 32'(hold_state != HOLD_EMPTY) <= 3);
+
+  a_engine_only_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      engine_busy_q |-> !ring_sd_cmd_valid && !ring_out_valid);
+
+  a_done_after_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_ring_done |-> engine_busy_q);
+
+  a_forward_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flit_sent && ring_out_start && (ring_out_flit[OP_LSB+:3] != 3'd0) |-> applied_q);
+
+  // Initiator
+  a_push_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_ring_push_valid |-> ring_regs_push_ready);
+
+  a_retire_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_regs_retire_valid && retired_once_q |-> ring_regs_retire_seq == last_retired_q + 1'b1);
+
+  a_outstanding_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) sent_count <= 3'd4 && queue_count <= 3'd4);
+
+  a_no_start_while_purging :
+  assert property (@(posedge clk) disable iff (!rst_n) load == LOAD_LOCAL |-> !purging);
+
+  a_push_seq_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_ring_push_valid && retired_once_q && (sent_count + queue_count == 3'd0)
+      |-> regs_ring_push_seq == last_retired_q + 1'b1);
+
+endmodule
+
+bind cpt_ring_node cpt_ring_node_checker u_ring_node_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ring_in_ready         (ring_in_ready),
+    .ring_out_valid        (ring_out_valid),
+    .ring_out_ready        (ring_out_ready),
+    .ring_out_flit         (ring_out_flit),
+    .ring_out_start        (ring_out_start),
+    .regs_ring_push_valid  (regs_ring_push_valid),
+    .ring_regs_push_ready  (ring_regs_push_ready),
+    .regs_ring_push_seq    (regs_ring_push_seq),
+    .ring_regs_retire_valid(ring_regs_retire_valid),
+    .ring_regs_retire_seq  (ring_regs_retire_seq),
+    .ring_sd_cmd_valid     (ring_sd_cmd_valid),
+    .sd_ring_cmd_ready     (sd_ring_cmd_ready),
+    .ring_sd_cmd           (ring_sd_cmd),
+    .sd_ring_done          (sd_ring_done),
+    .rx_count              (u_rx.count_q),
+    .rx_held               (rx_held),
+    .hold_state            (hold_state_q),
+    .sent_count            (sent_count_q),
+    .queue_count           (queue_count_q),
+    .purging               (purging_q),
+    .load                  (load)
+);

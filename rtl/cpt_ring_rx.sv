@@ -1,0 +1,159 @@
+// Ring receive buffer
+//
+// Builds commands from upstream flits into a two-place buffer and hands them
+// to the ring node from the head. A command still arriving is built in the
+// free place, and upstream is refused only while both places hold complete
+// commands. A start flit in the middle of a command drops the partial one, and
+// page flits with no header are taken and dropped, so a neighbour's reset
+// cannot shift the framing.
+
+module cpt_ring_rx
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic              ring_in_valid,
+    output logic              ring_in_ready,
+    input  logic [FLIT_W-1:0] ring_in_flit,
+    input  logic              ring_in_start,
+
+    output logic              rx_head_valid,
+    output logic [FLIT_W-1:0] rx_head_header,
+    output logic [  PN_W-1:0] rx_head_first_page,
+    output logic [  PN_W-1:0] rx_head_last_page,
+    input  logic              rx_head_pop,
+    output logic [       1:0] rx_held,
+
+    output logic rx_error_partial,
+    output logic rx_error_opcode
+);
+
+  localparam int unsigned PLACES = 2;
+  localparam int unsigned OP_LSB = 61;
+
+  typedef enum logic [1:0] {
+    PART_NONE,
+    PART_HEADER,
+    PART_FIRST
+  } part_e;
+
+  logic                           running_q;
+  logic                           head_q;
+  logic  [       1:0]             count_q;
+  part_e                          part_q;
+  logic                           take;
+  logic                           build_place;
+  logic  [       2:0]             flit_op;
+  logic                           take_header;
+  logic                           take_first;
+  logic                           take_last;
+  logic                           complete;
+
+  logic  [PLACES-1:0][FLIT_W-1:0] header_q;
+  logic  [PLACES-1:0][  PN_W-1:0] first_page_q;
+  logic  [PLACES-1:0][  PN_W-1:0] last_page_q;
+  logic  [PLACES-1:0]             header_write;
+  logic  [PLACES-1:0]             first_write;
+  logic  [PLACES-1:0]             last_write;
+  logic  [PLACES-1:0]             header_clk;
+  logic  [PLACES-1:0]             first_clk;
+  logic  [PLACES-1:0]             last_clk;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign ring_in_ready = running_q && (count_q != 2'd2);
+  assign take = ring_in_valid && ring_in_ready;
+  assign build_place = head_q ^ count_q[0];
+  assign flit_op = ring_in_flit[OP_LSB+:3];
+
+  // Framing
+  assign take_header = take && ring_in_start;
+  assign take_first = take && !ring_in_start && (part_q == PART_HEADER);
+  assign take_last = take && !ring_in_start && (part_q == PART_FIRST);
+  assign complete = (take_header && (flit_op == 3'd0)) || take_last;
+
+  assign rx_error_partial = take_header && (part_q != PART_NONE);
+  assign rx_error_opcode = take_header && (flit_op inside {3'd6, 3'd7});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= 1'b0;
+      count_q <= '0;
+      part_q  <= PART_NONE;
+    end else begin
+      if (rx_head_pop) begin
+        head_q <= !head_q;
+      end
+
+      count_q <= count_q + {1'b0, complete} - {1'b0, rx_head_pop};
+
+      if (take_header) begin
+        part_q <= (flit_op == 3'd0) ? PART_NONE : PART_HEADER;
+      end else if (take_first) begin
+        part_q <= PART_FIRST;
+      end else if (take_last) begin
+        part_q <= PART_NONE;
+      end
+    end
+  end
+
+  // Buffer places
+  for (genvar p = 0; p < PLACES; p++) begin : g_place
+    assign header_write[p] = take_header && (build_place == 1'(p));
+    assign first_write[p]  = take_first && (build_place == 1'(p));
+    assign last_write[p]   = take_last && (build_place == 1'(p));
+
+    cpt_clock_gate u_header_gate (
+        .clk      (clk),
+        .enable   (header_write[p]),
+        .gated_clk(header_clk[p])
+    );
+
+    cpt_clock_gate u_first_gate (
+        .clk      (clk),
+        .enable   (first_write[p]),
+        .gated_clk(first_clk[p])
+    );
+
+    cpt_clock_gate u_last_gate (
+        .clk      (clk),
+        .enable   (last_write[p]),
+        .gated_clk(last_clk[p])
+    );
+
+    logic [FLIT_W-1:0] place_header_q;
+    logic [  PN_W-1:0] place_first_q;
+    logic [  PN_W-1:0] place_last_q;
+
+    always_ff @(posedge header_clk[p]) begin
+      place_header_q <= ring_in_flit;
+    end
+
+    always_ff @(posedge first_clk[p]) begin
+      place_first_q <= ring_in_flit[PN_W-1:0];
+    end
+
+    always_ff @(posedge last_clk[p]) begin
+      place_last_q <= ring_in_flit[PN_W-1:0];
+    end
+
+    assign header_q[p] = place_header_q;
+    assign first_page_q[p] = place_first_q;
+    assign last_page_q[p] = place_last_q;
+  end
+
+  // Head
+  assign rx_head_valid = count_q != '0;
+  assign rx_head_header = header_q[head_q];
+  assign rx_head_first_page = first_page_q[head_q];
+  assign rx_head_last_page = last_page_q[head_q];
+  assign rx_held = count_q + {1'b0, part_q != PART_NONE};
+
+endmodule

@@ -18,6 +18,11 @@ package tb_pkg;
       input longint unsigned va,
       input int level,
       input longint unsigned pte);
+  import "DPI-C" function longint unsigned cpt_model_pte_address(
+      input longint unsigned root_ppn,
+      input int g_stage,
+      input longint unsigned va,
+      input int level);
   import "DPI-C" function void cpt_model_translate(
       input longint unsigned satp,
       input longint unsigned vsatp,
@@ -104,6 +109,17 @@ package tb_pkg;
     return rand_range(0, 99) < percent;
   endfunction
 
+  // Reads of one walk attempt without walk caches, as the specification bounds them
+  function automatic int walk_reads_limit(input context_t context_value, input l1_req_t req);
+    bit first_stage;
+    bit g_stage;
+    first_stage = req.virt ? context_value.vsatp.mode == MODE_SV48 :
+                             context_value.satp.mode == MODE_SV48;
+    g_stage = req.virt && context_value.hgatp.mode == MODE_SV48;
+    if (first_stage && g_stage) return 24;
+    return first_stage || g_stage ? 4 : 0;
+  endfunction
+
   // Expected response from the reference model
   function automatic l1_resp_t model_expect(input context_t context_value, input l1_req_t req,
                                             output int reads);
@@ -128,6 +144,12 @@ package tb_pkg;
         perm_g > 127 || implicit_access < 0 || implicit_access > 1) begin
       fail($sformatf("model returned out-of-range fields for va_page %h: result %0d size %0d",
                      req.va_page, result, size));
+    end
+
+    // The model walks without caches, so its count is the most a design walk may read
+    if (reads > walk_reads_limit(context_value, req)) begin
+      fail($sformatf("model walk of %0d reads for va_page %h, more than the %0d allowed",
+                     reads, req.va_page, walk_reads_limit(context_value, req)));
     end
 
     expected.tag = req.tag;

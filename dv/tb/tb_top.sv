@@ -6,7 +6,6 @@ module tb_top;
   import tb_pkg::*;
 
   // Walk and queueing allowances for the response bound
-  localparam int WALK_READS = 4;
   localparam int STEP_CYCLES = 16;
   localparam int PIPE_CYCLES = 8;
 
@@ -255,12 +254,15 @@ module tb_top;
   endfunction
 
   // Response bound, from acceptance to the response handshake: every one of the eight slots
-  // may need a whole single-stage walk of four reads ahead of ours, each read within the
-  // slave's worst case plus STEP_CYCLES of walker work, and every response ahead on the port
-  // may wait out the longest L1 stall. With a 24-cycle read latency this is 2,136 cycles.
+  // may need a whole walk ahead of ours (four reads single-stage, 24 nested), each read within
+  // the slave's worst case plus STEP_CYCLES of walker work, and every response ahead on the
+  // port may wait out the longest L1 stall. Single-stage with a 24-cycle read latency this is
+  // 2,136 cycles.
+  int walk_reads_max;
+
   function automatic void update_bound();
     longint unsigned bound;
-    bound = NUM_SLOTS * WALK_READS * (u_axi.read_bound() + STEP_CYCLES) +
+    bound = NUM_SLOTS * walk_reads_max * (u_axi.read_bound() + STEP_CYCLES) +
             NUM_SLOTS * (u_itlb.ready_stall_max + u_dtlb.ready_stall_max + 2) + PIPE_CYCLES;
     u_itlb.response_bound = bound;
     u_dtlb.response_bound = bound;
@@ -667,6 +669,7 @@ module tb_top;
     context_vsg.vsatp = context_vs.vsatp;
     choices = '{context_vs, context_g, context_vsg};
     guest_traffic = 1;
+    walk_reads_max = nested ? 24 : 4;
     set_traffic_knobs(80, 70, 70, 70, 1, 16);
 
     // VS alone, or G, then VS+G, then all three swapped at random
@@ -684,6 +687,669 @@ module tb_top;
       end
     end
     guest_traffic = 0;
+  endtask
+
+  // Two-stage directed cases. Every case takes a VS root index and a G root index of its own,
+  // so that the tables it writes were never walked before and no cached entry can go stale.
+  localparam longint unsigned G_FLAGS_ALL = PTE_READ | PTE_WRITE | PTE_EXEC | PTE_USER |
+                                           PTE_ACCESSED | PTE_DIRTY;
+  localparam longint unsigned G_FLAGS_READ = PTE_READ | PTE_USER | PTE_ACCESSED | PTE_DIRTY;
+  localparam longint unsigned VS_FLAGS_ALL = PTE_READ | PTE_WRITE | PTE_EXEC | PTE_ACCESSED |
+                                            PTE_DIRTY;
+  localparam longint unsigned PPN_MASK = (64'h1 << PPN_W) - 1;
+  localparam int ALIAS_ROOT_INDEX = 2;
+
+  int unsigned     vs_region;
+  int unsigned     g_region;
+  longint unsigned alias_next;
+  int unsigned     asid_next;
+  context_t        vsg_ctx;
+
+  function automatic longint unsigned align_page(longint unsigned page, int level);
+    return page & ~((64'h1 << (9 * level)) - 1);
+  endfunction
+
+  function automatic l1_req_t vreq(longint unsigned va_page, access_e access, bit mxr = 0,
+                                   bit vmxr = 0);
+    return make_req(va_page, access, PRIV_S, 1'b1, 1'b0, mxr, vmxr);
+  endfunction
+
+  // G table with the table region mapped to itself, and a VS root inside it
+  task automatic nested_env();
+    g_root = cpt_model_alloc_table(4);
+    if (g_root == '1) fail("table region exhausted");
+    write_g_pte(TABLE_BASE >> 12, 2, leaf_pte(TABLE_BASE >> 12, G_FLAGS_ALL));
+    vs_root = new_table();
+    vs_region = 1;
+    g_region = 4;
+    alias_next = longint'(ALIAS_ROOT_INDEX) << 27;
+    asid_next = 16'h41;
+    vsg_ctx = '0;
+    vsg_ctx.vsatp = make_satp(MODE_SV48, asid_next++, vs_root);
+    vsg_ctx.hgatp.mode = MODE_SV48;
+    vsg_ctx.hgatp.vmid = 14'h9;
+    vsg_ctx.hgatp.ppn = g_root[PPN_W-1:0];
+    walk_reads_max = 24;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    set_context(vsg_ctx);
+  endtask
+
+  function automatic context_t g_only_ctx();
+    context_t value = vsg_ctx;
+    value.vsatp.mode = MODE_BARE;
+    return value;
+  endfunction
+
+  // VS alone runs under a VMID and ASID of its own
+  function automatic context_t vs_only_ctx();
+    context_t value = vsg_ctx;
+    value.vsatp.asid = ASID_W'(asid_next++);
+    value.hgatp.mode = MODE_BARE;
+    value.hgatp.vmid = 14'ha;
+    return value;
+  endfunction
+
+  function automatic longint unsigned new_vpn();
+    if (vs_region >= 512) fail("VS root indices exhausted");
+    return vpn_of(vs_region++, 5, 6, 7);
+  endfunction
+
+  function automatic longint unsigned new_gpa();
+    if (g_region >= 2048) fail("G root indices exhausted");
+    return (longint'(g_region++) << 27) | (64'd3 << 18) | (64'd4 << 9) | 64'd5;
+  endfunction
+
+  function automatic void map_vs(longint unsigned vpn, int level, longint unsigned gpa_page,
+                                 longint unsigned flags);
+    write_pte(vs_root, vpn, level, leaf_pte(align_page(gpa_page, level), flags));
+  endfunction
+
+  function automatic void map_g(longint unsigned gpa_page, int level, longint unsigned flags);
+    write_g_pte(align_page(gpa_page, level), level, leaf_pte(random_ppn(level), flags));
+  endfunction
+
+  function automatic longint unsigned g_pte_address(longint unsigned gpa_page, int level);
+    longint unsigned address;
+    address = cpt_model_pte_address(g_root, 1, gpa_page << 12, level);
+    if (address == '1) begin
+      fail($sformatf("no G-stage path to level %0d for GPA page %h", level, gpa_page));
+    end
+    return address;
+  endfunction
+
+  // Give the VS table at a level on the path of vpn a new GPA page, whose G-stage PTE is
+  // g_pte_flags with the table as its PPN, and point the VS entry above at that page.
+  // Every PTE below must be written first, because pte_address follows host pointers.
+  function automatic longint unsigned alias_vs_table(longint unsigned vpn, int level,
+                                                      longint unsigned g_pte_flags);
+    longint unsigned pointer_address;
+    longint unsigned pointer;
+    longint unsigned alias_page;
+    pointer_address = pte_address(vs_root, vpn, level + 1);
+    pointer = cpt_model_mem_read(pointer_address);
+    alias_page = alias_next++;
+    write_g_pte(alias_page, 0, (((pointer >> 10) & PPN_MASK) << 10) | g_pte_flags);
+    cpt_model_mem_write(pointer_address, (pointer & ~(PPN_MASK << 10)) | (alias_page << 10));
+    return alias_page;
+  endfunction
+
+  // A case whose guest-page fault must carry the GPA page and implicit bit that it means
+  task automatic guest_case(string name, int port, l1_req_t request, result_e intended,
+                            longint unsigned gpa_page = 0, bit implicit = 0,
+                            int label = LABEL_NONE);
+    l1_resp_t expected;
+    int reads;
+    expected = model_expect(ctx, request, reads);
+    if (intended == RESULT_GUEST_PAGE_FAULT &&
+        (expected.gpa_page != gpa_page[PN_W-1:0] || expected.implicit_access != implicit)) begin
+      fail($sformatf("case %s: model gives gpa_page %h implicit %b, the case means %h %b", name,
+                     expected.gpa_page, expected.implicit_access, gpa_page[PN_W-1:0], implicit));
+    end
+    run_case(name, port, request, intended, label);
+  endtask
+
+  // A VS 4 KiB page over a G 4 KiB page with the given G flags
+  function automatic longint unsigned nested_page(output longint unsigned gpa,
+                                                  input longint unsigned g_flags = G_FLAGS_ALL,
+                                                  input longint unsigned vs_flags = VS_FLAGS_ALL);
+    longint unsigned vpn;
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, vs_flags);
+    map_g(gpa, 0, g_flags);
+    return vpn;
+  endfunction
+
+  task automatic test_nested_faults();
+    longint unsigned vpn;
+    longint unsigned gpa;
+    longint unsigned pte;
+    longint unsigned address;
+    longint unsigned alias_page;
+    longint unsigned root;
+    context_t other;
+    int reserved_bits[4] = '{54, 61, 62, 63};
+    string kinds[3] = '{"invalid", "W without R", "reserved bit"};
+
+    nested_env();
+
+    // G-stage PTE faults on the final GPA, at each level
+    for (int level = 3; level >= 0; level--) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        vpn = new_vpn();
+        gpa = new_gpa();
+        map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+        pte = leaf_pte(random_ppn(level), G_FLAGS_ALL);
+        case (kind)
+          0: pte &= ~PTE_VALID;
+          1: pte = (pte & ~(PTE_READ | PTE_EXEC)) | PTE_WRITE;
+          default: pte |= 64'h1 << reserved_bits[level];
+        endcase
+        write_g_pte(align_page(gpa, level), level, pte);
+        guest_case($sformatf("G %s at level %0d", kinds[kind], level), kind % 2,
+                   vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+      end
+    end
+
+    // G-stage pointers with D, A or U, a pointer at level 0, misaligned G superpages
+    for (int level = 3; level >= 1; level--) begin
+      longint unsigned flag = level == 3 ? PTE_DIRTY : (level == 2 ? PTE_ACCESSED : PTE_USER);
+      vpn = nested_page(gpa);
+      address = g_pte_address(gpa, level);
+      cpt_model_mem_write(address, cpt_model_mem_read(address) | flag);
+      guest_case($sformatf("G pointer at level %0d with flag %h", level, flag), level % 2,
+                 vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+    end
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+    write_g_pte(gpa, 0, (random_ppn(0) << 10) | PTE_VALID);
+    guest_case("G pointer at level 0", 1, vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+    for (int level = 1; level <= 3; level++) begin
+      vpn = new_vpn();
+      gpa = new_gpa();
+      map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+      write_g_pte(align_page(gpa, level), level,
+                  leaf_pte(random_ppn(level) | (64'h1 << (9 * level - 9)), G_FLAGS_ALL));
+      guest_case($sformatf("misaligned G leaf at level %0d", level), 0, vreq(vpn, ACCESS_FETCH),
+                 RESULT_GUEST_PAGE_FAULT, gpa);
+    end
+
+    // The stage-1 check ranks above a fault in the final G-stage walk
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, PTE_READ | PTE_ACCESSED);
+    write_g_pte(gpa, 0, leaf_pte(random_ppn(0), G_FLAGS_ALL) & ~PTE_VALID);
+    guest_case("G invalid under a VS store fault", 0, vreq(vpn, ACCESS_STORE), RESULT_PAGE_FAULT);
+    guest_case("G invalid under a VS load", 1, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+
+    // U clear at the G leaf: every G-stage access counts as U-mode
+    vpn = nested_page(gpa, G_FLAGS_ALL & ~PTE_USER);
+    guest_case("G leaf without U, load", 0, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G leaf without U, fetch", 1, vreq(vpn, ACCESS_FETCH), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+
+    // Execute-only G leaf: sstatus.MXR makes it readable, vsstatus.MXR does not
+    vpn = nested_page(gpa, PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_DIRTY);
+    guest_case("G execute-only, load", 0, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G execute-only, load with vsstatus.MXR", 1, vreq(vpn, ACCESS_LOAD, 0, 1),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G execute-only, load with sstatus.MXR", 0, vreq(vpn, ACCESS_LOAD, 1), RESULT_OK);
+    guest_case("G execute-only, fetch", 0, vreq(vpn, ACCESS_FETCH), RESULT_OK);
+    guest_case("G execute-only, store", 1, vreq(vpn, ACCESS_STORE, 1), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+    guest_case("G execute-only, load again", 1, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+
+    // Read-only G leaf
+    vpn = nested_page(gpa, G_FLAGS_READ);
+    guest_case("G read-only, store", 1, vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G read-only, fetch", 0, vreq(vpn, ACCESS_FETCH), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G read-only, fetch with sstatus.MXR", 0, vreq(vpn, ACCESS_FETCH, 1),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G read-only, load", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+
+    // Read-write G leaf without X
+    vpn = nested_page(gpa, G_FLAGS_ALL & ~PTE_EXEC);
+    guest_case("G without X, fetch", 0, vreq(vpn, ACCESS_FETCH), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G without X, store", 1, vreq(vpn, ACCESS_STORE), RESULT_OK);
+    guest_case("G without X, fetch with sstatus.MXR", 0, vreq(vpn, ACCESS_FETCH, 1),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+
+    // A and D clear at the G leaf
+    vpn = nested_page(gpa, G_FLAGS_ALL & ~PTE_ACCESSED);
+    guest_case("G A clear, load", 1, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G A clear, fetch", 0, vreq(vpn, ACCESS_FETCH), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G A clear, store", 1, vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+    vpn = nested_page(gpa, G_FLAGS_ALL & ~PTE_DIRTY);
+    guest_case("G D clear, store", 0, vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G D clear, load", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    guest_case("G D clear, store again", 0, vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+
+    // G regime: PTE faults and permissions on the GPA itself
+    set_context(g_only_ctx());
+    gpa = new_gpa();
+    write_g_pte(align_page(gpa, 1), 1, leaf_pte(random_ppn(1), G_FLAGS_ALL) & ~PTE_VALID);
+    guest_case("G only, invalid at level 1", 0, vreq(gpa, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+    gpa = new_gpa();
+    write_g_pte(gpa, 0, leaf_pte(random_ppn(0), G_FLAGS_ALL) | (64'h1 << 62));
+    guest_case("G only, PBMT at level 0", 1, vreq(gpa, ACCESS_FETCH), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+    gpa = new_gpa();
+    write_g_pte(align_page(gpa, 2), 2, leaf_pte(random_ppn(2) | (64'h1 << 9), G_FLAGS_ALL));
+    guest_case("G only, misaligned 1G leaf", 0, vreq(gpa, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+    gpa = new_gpa();
+    map_g(gpa, 0, G_FLAGS_READ);
+    guest_case("G only, read-only load", 1, vreq(gpa, ACCESS_LOAD), RESULT_OK);
+    guest_case("G only, read-only store", 0, vreq(gpa, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT,
+               gpa);
+    gpa = new_gpa();
+    map_g(gpa, 0, PTE_EXEC | PTE_USER | PTE_ACCESSED);
+    guest_case("G only, execute-only load", 1, vreq(gpa, ACCESS_LOAD, 0, 1),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G only, execute-only load with sstatus.MXR", 0, vreq(gpa, ACCESS_LOAD, 1),
+               RESULT_OK);
+
+    // G regime: GPA bits 63:50 fault at lookup
+    gpa = new_gpa();
+    map_g(gpa, 0, G_FLAGS_ALL);
+    guest_case("G only, GPA bit 50", 1, vreq(gpa | (64'h1 << 38), ACCESS_LOAD),
+               RESULT_GUEST_PAGE_FAULT, gpa, 0, LABEL_LOOKUP);
+    guest_case("G only, GPA bit 63", 0, vreq(gpa | (64'h1 << 51), ACCESS_STORE),
+               RESULT_GUEST_PAGE_FAULT, gpa, 0, LABEL_LOOKUP);
+    guest_case("G only, GPA below 2^50", 1, vreq(gpa, ACCESS_STORE), RESULT_OK);
+    set_context(vsg_ctx);
+
+    // A VS leaf giving a GPA at or above 2^50. The GPA with the top bits cleared is mapped,
+    // so that a walker dropping them would translate instead of faulting.
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa | (64'h1 << 38), VS_FLAGS_ALL);
+    map_g(gpa, 0, G_FLAGS_ALL);
+    guest_case("VS 4K leaf above 2^50", 0, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, gpa);
+    vpn = vpn_of(vs_region++, 5, 6, 0) + 9;
+    gpa = align_page(new_gpa(), 1);
+    map_vs(vpn, 1, gpa | (64'h1 << 43), PTE_READ | PTE_ACCESSED);
+    map_g(gpa + 9, 0, G_FLAGS_ALL);
+    guest_case("VS 2M leaf above 2^50, load", 1, vreq(vpn, ACCESS_LOAD),
+               RESULT_GUEST_PAGE_FAULT, gpa + 9);
+    guest_case("VS 2M leaf above 2^50, store", 0, vreq(vpn, ACCESS_STORE), RESULT_PAGE_FAULT);
+
+    // A VS table pointer giving a table at or above 2^50: the implicit read faults
+    for (int level = 3; level >= 1; level -= 2) begin
+      vpn = nested_page(gpa);
+      address = pte_address(vs_root, vpn, level);
+      pte = cpt_model_mem_read(address);
+      cpt_model_mem_write(address, pte | (64'h1 << (10 + 38 + level)));
+      guest_case($sformatf("VS pointer at level %0d above 2^50", level), level % 2,
+                 vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT, (pte >> 10) & PPN_MASK, 1);
+    end
+    other = vsg_ctx;
+    other.vsatp = make_satp(MODE_SV48, asid_next++, vs_root | (64'h1 << 40));
+    set_context(other);
+    vpn = nested_page(gpa);
+    guest_case("vsatp root above 2^50", 0, vreq(vpn, ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               vs_root, 1);
+
+    // Implicit reads: a VS table page mapped at the G stage without R, A or U, or not at all
+    root = new_table();
+    vpn = new_vpn();
+    gpa = new_gpa();
+    write_pte(root, vpn, 0, leaf_pte(gpa, VS_FLAGS_ALL));
+    map_g(gpa, 0, G_FLAGS_ALL);
+    alias_page = alias_next++;
+    write_g_pte(alias_page, 0, (root << 10) | PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_VALID);
+    other.vsatp = make_satp(MODE_SV48, asid_next++, alias_page);
+    set_context(other);
+    guest_case("VS root page execute-only at G, load with sstatus.MXR", 1,
+               vreq(vpn, ACCESS_LOAD, 1), RESULT_GUEST_PAGE_FAULT, alias_page, 1);
+    set_context(vsg_ctx);
+
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 2, PTE_READ | PTE_USER | PTE_VALID);
+    guest_case("VS level 2 table with G A clear", 0, vreq(vpn, ACCESS_LOAD),
+               RESULT_GUEST_PAGE_FAULT, alias_page, 1);
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 1, PTE_READ | PTE_ACCESSED | PTE_DIRTY | PTE_VALID);
+    guest_case("VS level 1 table with G U clear", 1, vreq(vpn, ACCESS_FETCH),
+               RESULT_GUEST_PAGE_FAULT, alias_page, 1);
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 0, PTE_EXEC | PTE_USER | PTE_ACCESSED | PTE_VALID);
+    guest_case("VS level 0 table with G execute-only, store", 0, vreq(vpn, ACCESS_STORE, 1),
+               RESULT_GUEST_PAGE_FAULT, alias_page, 1);
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 0, PTE_READ | PTE_USER | PTE_ACCESSED);
+    guest_case("VS level 0 table with G PTE invalid", 1, vreq(vpn, ACCESS_LOAD),
+               RESULT_GUEST_PAGE_FAULT, alias_page, 1);
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 1, G_FLAGS_READ | PTE_VALID);
+    guest_case("VS level 1 table with G read-only", 0, vreq(vpn, ACCESS_STORE), RESULT_OK);
+
+    // AXI errors on the implicit G-stage walk, on a VS PTE and on the final G leaf
+    vpn = nested_page(gpa);
+    alias_page = alias_vs_table(vpn, 1, G_FLAGS_READ | PTE_VALID);
+    cpt_model_mem_set_error(g_pte_address(alias_page, 0), int'(AXI_RESP_SLVERR));
+    guest_case("SLVERR on the G leaf of a VS table page", 1, vreq(vpn, ACCESS_LOAD),
+               RESULT_ACCESS_FAULT);
+    vpn = nested_page(gpa);
+    cpt_model_mem_set_error(pte_address(vs_root, vpn, 2), int'(AXI_RESP_DECERR));
+    guest_case("DECERR on a VS PTE", 0, vreq(vpn, ACCESS_LOAD), RESULT_ACCESS_FAULT);
+    vpn = nested_page(gpa);
+    cpt_model_mem_set_error(g_pte_address(gpa, 0), int'(AXI_RESP_SLVERR));
+    guest_case("SLVERR on the final G leaf", 1, vreq(vpn, ACCESS_LOAD), RESULT_ACCESS_FAULT);
+
+    check_latency(LABEL_LOOKUP, "lookup-time guest-page fault", 3, 3);
+  endtask
+
+  task automatic test_nested_pages();
+    longint unsigned vpn;
+    longint unsigned gpa;
+    longint unsigned offsets[8];
+    int reads;
+
+    nested_env();
+
+    // VS 2M over G 4K: each page of the VS leaf gets a 4K entry of its own, and hits later
+    vpn = vpn_of(vs_region++, 9, 10, 0);
+    gpa = align_page(new_gpa(), 1);
+    map_vs(vpn, 1, gpa, VS_FLAGS_ALL);
+    foreach (offsets[i]) begin
+      offsets[i] = 64'd3 + 64'd61 * i;
+      map_g(gpa + offsets[i], 0, i == 5 ? G_FLAGS_READ : G_FLAGS_ALL);
+    end
+    foreach (offsets[i]) begin
+      run_case($sformatf("VS 2M over G 4K, page %0d", offsets[i]), i % 2,
+               vreq(vpn + offsets[i], i % 3 == 0 && i != 5 ? ACCESS_STORE : ACCESS_LOAD),
+               RESULT_OK);
+    end
+    for (int round = 0; round < 2; round++) begin
+      foreach (offsets[i]) begin
+        run_case($sformatf("VS 2M over G 4K, page %0d hit", offsets[i]), (i + round) % 2,
+                 vreq(vpn + offsets[i], ACCESS_LOAD), RESULT_OK, LABEL_HIT_4K);
+      end
+    end
+    guest_case("VS 2M over G 4K, store to the read-only G page", 0,
+               vreq(vpn + offsets[5], ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa + offsets[5]);
+    guest_case("VS 2M over G 4K, page without a G leaf", 1, vreq(vpn + 500, ACCESS_LOAD),
+               RESULT_GUEST_PAGE_FAULT, gpa + 500);
+
+    // VS 4K over G 1G
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 2, G_FLAGS_ALL);
+    run_case("VS 4K over G 1G", 0, vreq(vpn, ACCESS_STORE), RESULT_OK);
+    run_case("VS 4K over G 1G hit", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK, LABEL_HIT_4K);
+
+    // VS 1G over G 2M: entries of 2 MiB
+    vpn = vpn_of(vs_region++, 11, 0, 0);
+    gpa = align_page(new_gpa(), 2);
+    map_vs(vpn, 2, gpa, VS_FLAGS_ALL);
+    map_g(gpa + (64'd17 << 9), 1, G_FLAGS_ALL);
+    map_g(gpa + (64'd300 << 9), 1, G_FLAGS_ALL);
+    run_case("VS 1G over G 2M", 0, vreq(vpn + (64'd17 << 9) + 33, ACCESS_LOAD), RESULT_OK);
+    run_case("VS 1G over G 2M, other page of the 2M", 1,
+             vreq(vpn + (64'd17 << 9) + 400, ACCESS_LOAD), RESULT_OK, LABEL_HIT_2M);
+    run_case("VS 1G over G 2M, other 2M of the VS leaf", 0,
+             vreq(vpn + (64'd300 << 9) + 1, ACCESS_STORE), RESULT_OK);
+    guest_case("VS 1G over G 2M, 2M without a G leaf", 1,
+               vreq(vpn + (64'd301 << 9), ACCESS_LOAD), RESULT_GUEST_PAGE_FAULT,
+               gpa + (64'd301 << 9));
+
+    // 512 GiB leaves at either stage
+    vpn = vpn_of(vs_region++, 0, 0, 0);
+    gpa = align_page(new_gpa(), 3);
+    map_vs(vpn, 3, gpa, VS_FLAGS_ALL);
+    map_g(gpa + (64'd77 << 18), 2, G_FLAGS_ALL);
+    run_case("VS 512G over G 1G", 0, vreq(vpn + (64'd77 << 18) + 12345, ACCESS_LOAD), RESULT_OK);
+    run_case("VS 512G over G 1G, other page of the 1G", 1,
+             vreq(vpn + (64'd77 << 18) + 99999, ACCESS_LOAD), RESULT_OK, LABEL_HIT_1G);
+
+    vpn = new_vpn();
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 3, G_FLAGS_ALL);
+    run_case("VS 4K over G 512G", 1, vreq(vpn, ACCESS_FETCH), RESULT_OK);
+    run_case("VS 4K over G 512G hit", 0, vreq(vpn, ACCESS_LOAD), RESULT_OK, LABEL_HIT_4K);
+
+    vpn = vpn_of(vs_region++, 13, 0, 0);
+    gpa = align_page(new_gpa(), 2);
+    map_vs(vpn, 2, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 3, G_FLAGS_ALL);
+    run_case("VS 1G over G 512G", 0, vreq(vpn + 5000, ACCESS_LOAD), RESULT_OK);
+    run_case("VS 1G over G 512G, other page of the 1G", 1, vreq(vpn + 200000, ACCESS_STORE),
+             RESULT_OK, LABEL_HIT_1G);
+
+    vpn = vpn_of(vs_region++, 0, 0, 0);
+    gpa = align_page(new_gpa(), 3);
+    map_vs(vpn, 3, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 3, G_FLAGS_ALL);
+    run_case("VS 512G over G 512G", 1, vreq(vpn + (64'd5 << 18) + 7, ACCESS_LOAD), RESULT_OK);
+    run_case("VS 512G over G 512G, other page of the 1G", 0,
+             vreq(vpn + (64'd5 << 18) + 100000, ACCESS_LOAD), RESULT_OK, LABEL_HIT_1G);
+    run_case("VS 512G over G 512G, other 1G", 1, vreq(vpn + (64'd400 << 18) + 3, ACCESS_LOAD),
+             RESULT_OK);
+
+    // VS 2M over G 2M, with the two leaves offset so that the entry is still one 2M page
+    vpn = vpn_of(vs_region++, 20, 21, 0);
+    gpa = align_page(new_gpa(), 1);
+    map_vs(vpn, 1, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 1, G_FLAGS_ALL);
+    run_case("VS 2M over G 2M", 0, vreq(vpn + 300, ACCESS_LOAD), RESULT_OK);
+    run_case("VS 2M over G 2M, other page", 1, vreq(vpn + 12, ACCESS_LOAD), RESULT_OK,
+             LABEL_HIT_2M);
+
+    // G regime, hgatp Sv48x4 with vsatp Bare
+    set_context(g_only_ctx());
+    gpa = align_page(new_gpa(), 3);
+    map_g(gpa, 3, G_FLAGS_ALL);
+    run_case("G only 512G", 0, vreq(gpa + 123456789, ACCESS_LOAD), RESULT_OK);
+    run_case("G only 512G, other page of the 1G", 1,
+             vreq(align_page(gpa + 123456789, 2) + 77, ACCESS_STORE), RESULT_OK, LABEL_HIT_1G);
+    gpa = new_gpa();
+    map_g(gpa, 1, G_FLAGS_ALL);
+    run_case("G only 2M", 1, vreq(gpa, ACCESS_FETCH), RESULT_OK);
+    run_case("G only 2M, other page", 0, vreq(align_page(gpa, 1) + 300, ACCESS_LOAD), RESULT_OK,
+             LABEL_HIT_2M);
+    gpa = new_gpa();
+    map_g(gpa, 0, G_FLAGS_ALL);
+    run_case("G only 4K", 0, vreq(gpa, ACCESS_STORE), RESULT_OK);
+    run_case("G only 4K hit", 1, vreq(gpa, ACCESS_LOAD), RESULT_OK, LABEL_HIT_4K);
+
+    // VS regime, vsatp Sv48 with hgatp Bare: a leaf above 2^50 is a host address
+    set_context(vs_only_ctx());
+    vpn = new_vpn();
+    map_vs(vpn, 0, random_ppn(0), VS_FLAGS_ALL);
+    run_case("VS only 4K", 0, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    run_case("VS only 4K hit", 1, vreq(vpn, ACCESS_STORE), RESULT_OK, LABEL_HIT_4K);
+    vpn = vpn_of(vs_region++, 14, 15, 0);
+    map_vs(vpn, 1, random_ppn(1), VS_FLAGS_ALL);
+    run_case("VS only 2M", 1, vreq(vpn + 100, ACCESS_FETCH), RESULT_OK);
+    run_case("VS only 2M, other page", 0, vreq(vpn + 101, ACCESS_LOAD), RESULT_OK, LABEL_HIT_2M);
+    vpn = new_vpn();
+    map_vs(vpn, 0, (64'h1 << 42) | 64'h5_4321, VS_FLAGS_ALL);
+    run_case("VS only, leaf above 2^50", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    set_context(vsg_ctx);
+
+    // A hit whose G-stage check fails goes to the walker for its GPA
+    vpn = nested_page(gpa, G_FLAGS_READ);
+    run_case("G read-only, load", 0, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    run_case("G read-only, load hit", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK, LABEL_HIT_4K);
+    guest_case("G read-only, store on the cached page", 1, vreq(vpn, ACCESS_STORE),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+    guest_case("G read-only, store on the cached page again", 0, vreq(vpn, ACCESS_STORE),
+               RESULT_GUEST_PAGE_FAULT, gpa);
+
+    // A load and a store on one page share one nested walk, first missing in the same cycle,
+    // then with the store arriving during the walk. Each still gets its own check.
+    for (int variant = 0; variant < 2; variant++) begin
+      l1_req_t load_request;
+      l1_req_t store_request;
+      longint unsigned vs_leaf;
+      longint unsigned g_leaf;
+      int unsigned reads_before;
+      vpn = nested_page(gpa, G_FLAGS_READ);
+      vs_leaf = pte_address(vs_root, vpn, 0);
+      g_leaf = g_pte_address(gpa, 0);
+      load_request = vreq(vpn, ACCESS_LOAD);
+      store_request = vreq(vpn, ACCESS_STORE);
+      if (model_expect(ctx, load_request, reads).result != RESULT_OK) begin
+        fail("joined nested load: model faults");
+      end
+      if (model_expect(ctx, store_request, reads).result != RESULT_GUEST_PAGE_FAULT) begin
+        fail("joined nested store: model gives no guest-page fault");
+      end
+      u_axi.clear_stats();
+      set_traffic_knobs(100, 100, 100, 100, 10, 20);
+      reads_before = u_axi.reads;
+      u_dtlb.push(load_request);
+      if (variant == 1) begin
+        for (int waited = 0; u_axi.reads == reads_before; waited++) begin
+          if (waited > 2000) begin
+            fail("joined nested miss: the load made no AXI read");
+            break;
+          end
+          @(posedge clk);
+        end
+        @(negedge clk);
+      end
+      u_itlb.push(store_request);
+      wait_idle();
+      if (u_axi.reads_of(vs_leaf) != 1 || u_axi.reads_of(g_leaf) != 1) begin
+        fail($sformatf("joined nested %s: VS leaf read %0d times, G leaf %0d, one walk expected",
+                       variant == 0 ? "misses" : "miss during the walk",
+                       u_axi.reads_of(vs_leaf), u_axi.reads_of(g_leaf)));
+      end
+      set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    end
+
+    check_latency(LABEL_HIT_4K, "4K nested hit", 3, 3);
+    check_latency(LABEL_HIT_2M, "2M nested hit", 3, 4);
+    check_latency(LABEL_HIT_1G, "1G nested hit", 3, 3);
+  endtask
+
+  // Average walker reads per nested walk for random accesses over a 1 GiB guest region. The
+  // range walker is not built, so the range roots stay disabled. Requests go one at a time,
+  // so every AXI read belongs to the request in flight, and a request that read anything
+  // counts as one walk.
+  localparam longint unsigned REGION_PAGES = 64'h1 << 18;
+  localparam longint unsigned GUEST_REGION_BASE = 64'h1 << 20;
+
+  real nested_reads_per_walk[2];
+
+  task automatic measure_nested_walks(int setup, int g_level, int unsigned count);
+    longint unsigned va_base;
+    longint unsigned vs_first;
+    longint unsigned vs_end;
+    longint unsigned pages[$];
+    longint unsigned gpas[$];
+    bit              used[longint unsigned];
+    bit              g_mapped[longint unsigned];
+    context_t        value;
+    int unsigned     walks;
+    longint unsigned walk_reads;
+
+    walks = 0;
+    walk_reads = 0;
+    va_base = vpn_of(7 + setup, 0, 0, 0);
+    g_root = cpt_model_alloc_table(4);
+    if (g_root == '1) fail("table region exhausted");
+    vs_root = new_table();
+    vs_first = vs_root;
+
+    // VS 4K leaves for the pages to be touched, each to a random GPA page of the region.
+    // The other pages stay unmapped, since no walk reads their PTEs.
+    while (pages.size() < count) begin
+      longint unsigned offset;
+      longint unsigned gpa;
+      offset = (rng_next() >> 11) % REGION_PAGES;
+      if (used.exists(offset)) continue;
+      used[offset] = 1;
+      gpa = GUEST_REGION_BASE + (rng_next() >> 11) % REGION_PAGES;
+      pages.push_back(va_base + offset);
+      gpas.push_back(gpa);
+      write_pte(vs_root, va_base + offset, 0,
+                leaf_pte(gpa, PTE_READ | PTE_WRITE | PTE_ACCESSED | PTE_DIRTY));
+    end
+    vs_end = new_table();
+
+    // G leaves of the setup size: VS table pages to themselves, guest pages to random hosts
+    for (longint unsigned page = vs_first; page < vs_end; page++) begin
+      longint unsigned key = align_page(page, g_level);
+      if (!g_mapped.exists(key)) begin
+        g_mapped[key] = 1;
+        write_g_pte(key, g_level, leaf_pte(key, G_FLAGS_ALL));
+      end
+    end
+    if (g_level == 1) begin
+      for (longint unsigned page = 0; page < REGION_PAGES; page += 512) begin
+        write_g_pte(GUEST_REGION_BASE + page, 1, leaf_pte(random_ppn(1), G_FLAGS_ALL));
+      end
+    end else begin
+      foreach (gpas[i]) begin
+        if (!g_mapped.exists(gpas[i])) begin
+          g_mapped[gpas[i]] = 1;
+          write_g_pte(gpas[i], 0, leaf_pte(random_ppn(0), G_FLAGS_ALL));
+        end
+      end
+    end
+
+    value = '0;
+    value.vsatp = make_satp(MODE_SV48, 16'h100 + setup, vs_root);
+    value.hgatp.mode = MODE_SV48;
+    value.hgatp.vmid = VMID_W'(14'h20 + setup);
+    value.hgatp.ppn = g_root[PPN_W-1:0];
+    set_context(value);
+    set_traffic_knobs(100, 100, 100, 100, 2, 6);
+
+    foreach (pages[i]) begin
+      l1_req_t request;
+      l1_resp_t expected;
+      int model_reads;
+      int unsigned reads_before;
+      request = vreq(pages[i], i % 3 == 0 ? ACCESS_STORE : ACCESS_LOAD);
+      expected = model_expect(ctx, request, model_reads);
+      if (expected.result != RESULT_OK) fail($sformatf("model faults on %s", req_text(request)));
+      reads_before = u_axi.reads;
+      push(i % 2, request);
+      wait_idle();
+      if (u_axi.reads - reads_before > model_reads) begin
+        fail($sformatf("walk of %0d reads for %s, a walk without caches needs %0d",
+                       u_axi.reads - reads_before, req_text(request), model_reads));
+      end
+      if (u_axi.reads != reads_before) begin
+        walks++;
+        walk_reads += u_axi.reads - reads_before;
+      end
+    end
+
+    $display("setup %0d: %0d accesses, %0d walks, %0d reads", setup, pages.size(), walks,
+             walk_reads);
+    if (walks == 0) begin
+      fail("no nested walk measured");
+      nested_reads_per_walk[setup] = 0.0;
+    end else begin
+      nested_reads_per_walk[setup] = real'(walk_reads) / real'(walks);
+    end
+  endtask
+
+  task automatic test_nested_targets();
+    int unsigned count;
+    if (!$value$plusargs("walks=%d", count)) count = 2000;
+    walk_reads_max = 24;
+    measure_nested_walks(0, 1, count);
+    measure_nested_walks(1, 0, count);
+    $display("TARGET nested_reads_per_walk=%0.2f (VS 4K / G 2M, range walker off)",
+             nested_reads_per_walk[0]);
+    $display("TARGET nested_reads_per_walk=%0.2f (VS 4K / G 4K, range walker off)",
+             nested_reads_per_walk[1]);
+    if (nested_reads_per_walk[0] > 8.0) begin
+      fail($sformatf("%0.2f reads per nested walk with VS 4K over G 2M, the target is 8",
+                     nested_reads_per_walk[0]));
+    end
   endtask
 
   // Tests
@@ -1186,6 +1852,7 @@ module tb_top;
     axi_rst_n = 0;
     cycle = 0;
     max_cycles = 2_000_000;
+    walk_reads_max = 4;
     ctx = '0;
     context_prev = '0;
     core_edges = 0;
@@ -1220,6 +1887,9 @@ module tb_top;
       "targets": test_targets();
       "vs": test_virtual(8000, 0);
       "nested": test_virtual(3000, 1);
+      "nested_faults": test_nested_faults();
+      "nested_pages": test_nested_pages();
+      "nested_targets": test_nested_targets();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1229,11 +1899,12 @@ module tb_top;
              u_itlb.checked + u_dtlb.checked, u_itlb.checked, u_dtlb.checked,
              u_itlb.dropped + u_dtlb.dropped, u_axi.reads, u_axi.error_beats,
              u_axi.reordered_beats, u_axi.ar_stalls);
-    $display("results: %0d translations (%0d 4K, %0d 2M, %0d 1G), %0d page faults, %0d access faults",
+    $display("results: %0d translations (%0d 4K, %0d 2M, %0d 1G), %0d page faults, %0d guest-page faults, %0d access faults",
              u_itlb.result_count[0] + u_dtlb.result_count[0],
              u_itlb.size_count[0] + u_dtlb.size_count[0], u_itlb.size_count[1] + u_dtlb.size_count[1],
              u_itlb.size_count[2] + u_dtlb.size_count[2],
              u_itlb.result_count[1] + u_dtlb.result_count[1],
+             u_itlb.result_count[2] + u_dtlb.result_count[2],
              u_itlb.result_count[3] + u_dtlb.result_count[3]);
     if (u_itlb.checked + u_dtlb.checked == 0) fail("no response was checked");
     if (random_mix) begin

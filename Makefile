@@ -255,6 +255,22 @@ targets:
 	  echo "FAIL targets (exit $$rc, see $$log)"; exit 1; \
 	fi
 
+# Average walker reads per nested walk, one line per page-size setup
+
+.PHONY: targets-nested
+
+targets-nested:
+	@mkdir -p $(TARGETS_DIR)
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "nested_targets" { print $$2; exit }' $(TESTS_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/nested_targets.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) \
+	  +test=nested_targets +seed=$$seed >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
+	  [ $$(grep -c '^TARGET nested_reads_per_walk=[0-9.]* (' $$log) -ne 2 ]; then \
+	  echo "FAIL targets-nested (exit $$rc, see $$log)"; exit 1; \
+	fi
+
 # Synthesis
 
 SYNTH_TOP ?= cpt_top

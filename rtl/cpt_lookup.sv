@@ -177,9 +177,9 @@ module cpt_lookup
   slot_resp_t [NUM_SLOTS-1:0] slot_resp_d;
 
   // Context
-  context_t ctx_q;
   context_t snapshot_q;
   logic snapshot_valid_q;
+  logic ctx_changed_q;
   logic lookup_active_q;
   logic context_settled;
   logic pipeline_empty;
@@ -257,10 +257,15 @@ module cpt_lookup
     end
   end
 
-  // Context snapshot. ctx_q is a data register sampled every cycle, so it has
-  // no reset.
-  always_ff @(posedge clk) begin
-    ctx_q <= ctx_in;
+  // Context snapshot. We keep only whether ctx differed from the snapshot in the
+  // previous cycle. A load writes the snapshot from ctx in the load cycle itself,
+  // so it also clears the flag, whatever ctx did in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_changed_q <= 1'b0;
+    end else begin
+      ctx_changed_q <= !lookup_snapshot_load && (ctx_in != snapshot_q);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -272,7 +277,7 @@ module cpt_lookup
   end
 
   assign pipeline_empty = !valid_s1_q && !valid_s2_q;
-  assign context_settled = snapshot_valid_q && (ctx_q == snapshot_q);
+  assign context_settled = snapshot_valid_q && !ctx_changed_q;
   assign lookup_snapshot_load = lookup_active_q && !context_settled && (&slot_free) &&
       pipeline_empty && walker_lookup_idle && rwalk_lookup_idle;
 
@@ -296,7 +301,7 @@ module cpt_lookup
     if (!rst_n) begin
       snapshot_q <= '0;
     end else begin
-      snapshot_q <= ctx_q;
+      snapshot_q <= ctx_in;
     end
   end
 

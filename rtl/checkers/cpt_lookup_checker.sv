@@ -17,9 +17,10 @@ module cpt_lookup_checker
     input logic     [NUM_PORTS-1:0] l1_resp_ready,
     input l1_resp_t [NUM_PORTS-1:0] l1_resp,
 
-    input context_t ctx_q,
+    input context_t ctx_in,
     input context_t snapshot_q,
     input logic     snapshot_valid_q,
+    input logic     ctx_changed_q,
     input logic     lookup_snapshot_load,
     input logic     walker_lookup_idle,
     input logic     rwalk_lookup_idle,
@@ -178,7 +179,7 @@ module cpt_lookup_checker
   a_accept_open :
   assert property (@(posedge clk) disable iff (!checking_q)
       |accept |-> !sd_lookup_hold && !ptlb_lookup_block && !(&slot_busy) && snapshot_valid_q &&
-      ctx_q == snapshot_q)
+      !ctx_changed_q)
   else note_failure("a_accept_open");
 
   a_accept_pipe :
@@ -248,9 +249,37 @@ module cpt_lookup_checker
   a_snapshot_loaded :
   assert property (@(posedge clk) disable iff (!checking_q)
       lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == $past(
-      ctx_q
+      ctx_in
   ))
   else note_failure("a_snapshot_loaded");
+
+  a_snapshot_held :
+  assert property (@(posedge clk) disable iff (!checking_q) !lookup_snapshot_load |=> $stable(
+      snapshot_q
+  ))
+  else note_failure("a_snapshot_held");
+
+  a_snapshot_load_single :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      lookup_snapshot_load |=> !lookup_snapshot_load)
+  else note_failure("a_snapshot_load_single");
+
+  // The flag is the compare of last cycle's ctx with the snapshot as it is now.
+  // checking_q is taken as a sampled value, because the flag holds its reset
+  // value at the release edge.
+  a_ctx_changed :
+  assert property (@(posedge clk) disable iff (!checking_q) checking_q |-> ctx_changed_q == ($past(
+      ctx_in
+  ) != snapshot_q))
+  else note_failure("a_ctx_changed");
+
+  // A request is translated with the ctx of the cycle before its acceptance
+  a_accept_context :
+  assert property (@(posedge clk) disable iff (!checking_q)
+      |accept |-> snapshot_valid_q && snapshot_q == $past(
+      ctx_in
+  ))
+  else note_failure("a_accept_context");
 
 endmodule
 

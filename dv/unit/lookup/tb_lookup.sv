@@ -470,6 +470,10 @@ module tb_lookup;
   int count_out_of_order;
   int count_held;
   int count_first_cycle_request;
+  int count_load_change;
+  int count_revert_load;
+  int count_revert_wait;
+  int count_reset_change;
   result_e last_result[NUM_PORTS][8];
   int directed_tag[NUM_PORTS];
 
@@ -723,7 +727,7 @@ module tb_lookup;
         fail($sformatf("snapshot load %0b, expected %0b", lookup_snapshot_load, load_expect));
       end
       if (snapshot_valid_model && lookup_snapshot !== snapshot_model) begin
-        fail("snapshot differs from the context sampled at its load");
+        fail("snapshot differs from the ctx of its load cycle");
       end
 
       // Stage 1 key
@@ -755,8 +759,9 @@ module tb_lookup;
           entry.valid = 1;
           entry.req = l1_req[p];
           entry.accepted = cycle;
-          entry.xlate = model_xlate(snapshot_model, l1_req[p].virt);
-          entry.key = model_key(snapshot_model, entry.xlate, l1_req[p].va_page);
+          // Translated with the ctx of the cycle before the accept
+          entry.xlate = model_xlate(ctx_prev, l1_req[p].virt);
+          entry.key = model_key(ctx_prev, entry.xlate, l1_req[p].va_page);
           entry.wanted = '0;
           entry.wanted.tag = l1_req[p].tag;
           if (model_early(entry.xlate, l1_req[p].va_page, early_result)) begin
@@ -799,8 +804,7 @@ module tb_lookup;
             end
             if (entry.walk) begin
               entry.wanted = model_walk_response(
-                  entry.xlate, standin_walk(entry.xlate, entry.key.page, snapshot_model),
-                      l1_req[p]);
+                  entry.xlate, standin_walk(entry.xlate, entry.key.page, ctx_prev), l1_req[p]);
             end
           end
           book[p][l1_req[p].tag] = entry;
@@ -1070,10 +1074,16 @@ module tb_lookup;
         end
       end
 
-      // Snapshot model
+      // Snapshot model. A load takes ctx of its own cycle.
+      if (lookup_snapshot_load && ctx_in != ctx_prev) count_load_change++;
+      if (snapshot_valid_model && ctx_prev != snapshot_model && ctx_in == snapshot_model) begin
+        if (lookup_snapshot_load) count_revert_load++;
+        else count_revert_wait++;
+      end
+      if (cycles_out_of_reset <= 1 && ctx_in != ctx_prev) count_reset_change++;
       load_prev = lookup_snapshot_load;
       if (lookup_snapshot_load) begin
-        snapshot_model = ctx_prev;
+        snapshot_model = ctx_in;
         snapshot_valid_model = 1;
         count_load++;
       end
@@ -1444,6 +1454,108 @@ module tb_lookup;
     wait_drained(2000);
   endtask
 
+  // Loads and reverts of the context. Requests wait on both ports across each
+  // change, so the model checks the cycles in which acceptance must stop.
+  task automatic expect_snapshot(input context_t level, input int loads, input string name);
+    if (count_load != loads)
+      fail($sformatf("%s: %0d snapshot loads, expected %0d", name, count_load, loads));
+    if (lookup_snapshot !== level)
+      fail($sformatf("%s: snapshot is not the expected context", name));
+  endtask
+
+  task automatic test_context_edges();
+    context_t base;
+    context_t first;
+    context_t second;
+    int loads;
+    quiet_knobs();
+    base = random_context(1, 1, 1);
+    first = base;
+    first.satp.asid = base.satp.asid ^ ASID_W'(1);
+    second = base;
+    second.satp.asid = base.satp.asid ^ ASID_W'(2);
+    set_context(base);
+    virt_rate = 0;
+    new_pool(8);
+    wait_cycles(12);
+
+    // Change in the cycle of the load. The range walker holds the load off
+    // while ctx moves to first, and ctx moves on to second in the cycle it
+    // lets go.
+    rwalk_busy_force = 1;
+    ctx_next = first;
+    wait_cycles(4);
+    for (int k = 0; k < 3; k++) begin
+      directed_queue[0].push_back(make_request(0));
+      directed_queue[1].push_back(make_request(1));
+    end
+    wait_cycles(4);
+    loads = count_load;
+    ctx_next = second;
+    rwalk_busy_force = 0;
+    wait_cycles(3);
+    expect_snapshot(second, loads + 1, "change in the load cycle");
+    wait_drained(500);
+    expect_snapshot(second, loads + 1, "change in the load cycle");
+
+    // One-cycle change while the range walker is busy: acceptance stops for a
+    // cycle and resumes without a load
+    rwalk_busy_force = 1;
+    for (int k = 0; k < 3; k++) begin
+      directed_queue[0].push_back(make_request(0));
+      directed_queue[1].push_back(make_request(1));
+    end
+    wait_cycles(1);
+    loads = count_load;
+    ctx_next = first;
+    wait_cycles(1);
+    ctx_next = second;
+    wait_cycles(4);
+    rwalk_busy_force = 0;
+    wait_drained(500);
+    expect_snapshot(second, loads, "revert while busy");
+
+    // One-cycle change while quiet: one load, which writes back the same
+    // context. The requests arrive with the revert, so they wait for the load.
+    wait_cycles(12);
+    loads = count_load;
+    ctx_next = base;
+    wait_cycles(1);
+    ctx_next = second;
+    for (int k = 0; k < 3; k++) begin
+      directed_queue[0].push_back(make_request(0));
+      directed_queue[1].push_back(make_request(1));
+    end
+    wait_cycles(4);
+    wait_drained(500);
+    expect_snapshot(second, loads + 1, "revert while quiet");
+
+    // Change in the first cycle out of reset, then again in the cycle of the
+    // first load
+    for (int change_twice = 0; change_twice < 2; change_twice++) begin
+      @(posedge clk);
+      #3;
+      rst_n = 1'b0;
+      count_reset++;
+      wait_cycles(3);
+      for (int k = 0; k < 2; k++) begin
+        directed_queue[0].push_back(make_request(0));
+        directed_queue[1].push_back(make_request(1));
+      end
+      ctx_next = change_twice ? first : base;
+      wait_cycles(1);
+      ctx_next = change_twice ? base : first;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      if (change_twice) ctx_next = second;
+      loads = count_load;
+      wait_cycles(3);
+      expect_snapshot(change_twice ? second : first, loads + 1, "change at reset release");
+      wait_drained(500);
+    end
+  endtask
+
   initial begin : test_sequence
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1502,6 +1614,7 @@ module tb_lookup;
     test_join_permissions();
     test_identity_and_faults();
     test_reset_first_cycle();
+    test_context_edges();
     test_random(20, 0);
     test_random(20, 1);
 
@@ -1516,10 +1629,15 @@ module tb_lookup;
     $display("cycles with a context change waiting for traffic %0d", count_context_wait);
     $display("responses out of order %0d, cycles held %0d, requests in the first cycle %0d",
              count_out_of_order, count_held, count_first_cycle_request);
+    $display("loads with a change in the load cycle %0d, reverts with a load %0d, without %0d",
+             count_load_change, count_revert_load, count_revert_wait);
+    $display("changes in the first two cycles out of reset %0d", count_reset_change);
     if (count_range_hit == 0 || count_page_hit == 0 || count_hit_fault == 0 ||
         count_gstage_to_walker == 0 || count_join == 0 || count_late_response == 0 ||
         count_evict == 0 || count_both_valid == 0 || count_context_wait == 0 ||
-        count_out_of_order == 0 || count_held == 0 || count_first_cycle_request == 0) begin
+        count_out_of_order == 0 || count_held == 0 || count_first_cycle_request == 0 ||
+        count_load_change == 0 || count_revert_load == 0 || count_revert_wait == 0 ||
+        count_reset_change == 0) begin
       fail("a feature of the front end was never exercised");
     end
     if (outstanding() != 0) fail("requests left outstanding at the end");

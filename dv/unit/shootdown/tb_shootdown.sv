@@ -1031,6 +1031,20 @@ module tb_shootdown;
           "two commands cut by reset, saw %0d", count_reset_in_cmd));
     run_fence(make_fence(FENCE_SFENCE_VMA, 1'b0, 64'h7000, 1'b1, '0));
 
+    // Recovery from an unused state encoding: the engine must return to idle
+    // without starting a command of its own. The encoding is forced for one
+    // clock edge and then left for the engine to leave on its own.
+    wait_quiet();
+    force dut.state_q = type(dut.state_q)'(3'd5);
+    @(negedge clk);
+    release dut.state_q;
+    repeat (8) begin
+      @(negedge clk);
+      check(!sd_lookup_hold && !sd_walker_bump && !l1_inv_valid && !sd_ptlb_inv_valid,
+            "no command started after an unused state encoding");
+    end
+    run_fence(make_fence(FENCE_SFENCE_VMA, 1'b0, 64'h8000, 1'b1, '0));
+
     // Random phase
     mode_before = count_mode;
     random_sources = 1'b1;

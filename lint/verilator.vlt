@@ -3,23 +3,11 @@
 // Top-level inputs of units not yet built
 // The shootdown engine, the ring node and the registers will read these. Until
 // then the top ties their outputs off and leaves the inputs open.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'node_id'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwrite'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'paddr'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pwdata'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pstrb'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'pprot'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_flit'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_in_start'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'ring_out_ready'"
 
 // Unit outputs for the shootdown engine, not yet built
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_epoch'"
 
-// Shootdown engine outputs for the ring node and registers, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_ring_cmd_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_ring_done'"
+// Shootdown busy flag: the registers take in-flight status from the ring node
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_busy'"
 
 // Unit outputs for the range walker, not yet built

@@ -6,3 +6,5 @@ rtl/checkers/cpt_walk_cache_checker.sv
 rtl/checkers/cpt_page_walker_checker.sv
 rtl/checkers/cpt_axi_read_checker.sv
 rtl/checkers/cpt_shootdown_checker.sv
+rtl/checkers/cpt_ring_node_checker.sv
+rtl/checkers/cpt_regs_checker.sv

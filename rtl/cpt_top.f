@@ -16,4 +16,7 @@ rtl/cpt_walk_step.sv
 rtl/cpt_page_walker.sv
 rtl/cpt_axi_read.sv
 rtl/cpt_shootdown.sv
+rtl/cpt_ring_rx.sv
+rtl/cpt_ring_node.sv
+rtl/cpt_regs.sv
 rtl/cpt_top.sv

@@ -143,6 +143,21 @@ module cpt_top
   logic                                       sd_ring_done;
   logic                                       sd_busy;
 
+  // Ring node and registers
+  logic                                       regs_ring_push_valid;
+  logic                                       ring_regs_push_ready;
+  cmd_t                                       regs_ring_push_cmd;
+  logic         [     SEQ_W-1:0]              regs_ring_push_seq;
+  logic         [          31:0]              regs_ring_timeout;
+  logic                                       ring_regs_retire_valid;
+  logic         [     SEQ_W-1:0]              ring_regs_retire_seq;
+  logic                                       ring_regs_retire_failed;
+  logic         [           2:0]              ring_regs_queue_count;
+  logic                                       ring_regs_in_flight;
+  logic                                       ring_regs_purging;
+  logic         [           1:0]              ring_regs_error;
+  logic         [           2:0]              rwalk_regs_error;
+
   // Range TLB fill
   logic                                       rwalk_rtlb_fill_valid;
   logic                                       rtlb_rwalk_fill_ready;
@@ -414,18 +429,69 @@ module cpt_top
       .sd_busy               (sd_busy)
   );
 
-  // Ring node not built: no ring or queued commands reach the engine
-  assign ring_sd_cmd_valid = 1'b0;
-  assign ring_sd_cmd = '0;
+  // Ring node
+  cpt_ring_node u_ring_node (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .node_id                (node_id),
+      .ring_in_valid          (ring_in_valid),
+      .ring_in_ready          (ring_in_ready),
+      .ring_in_flit           (ring_in_flit),
+      .ring_in_start          (ring_in_start),
+      .ring_out_valid         (ring_out_valid),
+      .ring_out_ready         (ring_out_ready),
+      .ring_out_flit          (ring_out_flit),
+      .ring_out_start         (ring_out_start),
+      .regs_ring_push_valid   (regs_ring_push_valid),
+      .ring_regs_push_ready   (ring_regs_push_ready),
+      .regs_ring_push_cmd     (regs_ring_push_cmd),
+      .regs_ring_push_seq     (regs_ring_push_seq),
+      .regs_ring_timeout      (regs_ring_timeout),
+      .ring_regs_retire_valid (ring_regs_retire_valid),
+      .ring_regs_retire_seq   (ring_regs_retire_seq),
+      .ring_regs_retire_failed(ring_regs_retire_failed),
+      .ring_regs_queue_count  (ring_regs_queue_count),
+      .ring_regs_in_flight    (ring_regs_in_flight),
+      .ring_regs_purging      (ring_regs_purging),
+      .ring_regs_error        (ring_regs_error),
+      .ring_sd_cmd_valid      (ring_sd_cmd_valid),
+      .sd_ring_cmd_ready      (sd_ring_cmd_ready),
+      .ring_sd_cmd            (ring_sd_cmd),
+      .sd_ring_done           (sd_ring_done)
+  );
 
-  // Ring node and registers not built: ring stopped, every APB access refused
-  assign ring_in_ready = 1'b0;
-  assign ring_out_valid = 1'b0;
-  assign ring_out_flit = '0;
-  assign ring_out_start = 1'b0;
-  assign prdata = '0;
-  assign pready = core_rst_n;
-  assign pslverr = psel & penable;
-  assign irq = 1'b0;
+  // Registers
+  cpt_regs u_regs (
+      .clk                    (clk),
+      .rst_n                  (core_rst_n),
+      .psel                   (psel),
+      .penable                (penable),
+      .pwrite                 (pwrite),
+      .paddr                  (paddr),
+      .pwdata                 (pwdata),
+      .pstrb                  (pstrb),
+      .pprot                  (pprot),
+      .prdata                 (prdata),
+      .pready                 (pready),
+      .pslverr                (pslverr),
+      .node_id                (node_id),
+      .regs_ring_push_valid   (regs_ring_push_valid),
+      .ring_regs_push_ready   (ring_regs_push_ready),
+      .regs_ring_push_cmd     (regs_ring_push_cmd),
+      .regs_ring_push_seq     (regs_ring_push_seq),
+      .regs_ring_timeout      (regs_ring_timeout),
+      .ring_regs_retire_valid (ring_regs_retire_valid),
+      .ring_regs_retire_seq   (ring_regs_retire_seq),
+      .ring_regs_retire_failed(ring_regs_retire_failed),
+      .ring_regs_queue_count  (ring_regs_queue_count),
+      .ring_regs_in_flight    (ring_regs_in_flight),
+      .ring_regs_purging      (ring_regs_purging),
+      .rwalk_regs_error       (rwalk_regs_error),
+      .ring_regs_error        (ring_regs_error),
+      .irq                    (irq)
+  );
+
+  // Range walker not built: no range-table errors
+  assign rwalk_regs_error = '0;
 
 endmodule

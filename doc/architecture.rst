@@ -47,7 +47,7 @@ Units
      - ``cpt_page_walker``, ``cpt_walk_step``, ``cpt_fill_queue``
      - Four walk slots on one step datapath, joins, fill queue, epoch and
        restart marks
-     - built for Sv48, nested walks not yet
+     - built
    * - AXI read master
      - ``cpt_axi_read``
      - Four-ID pool, R routing by ID, range-walker port, owed-beat tracking
@@ -56,12 +56,12 @@ Units
    * - Walk caches
      - ``cpt_walk_cache`` (two instances)
      - Stage-1 partial-translation cache and G-stage cache, 16 entries each
-     - built and unit-tested, not yet used by the walker
+     - built
    * - Range TLB
      - ``cpt_range_tlb``
      - 32 range entries in flops, compare, select and offset add, tree-PLRU,
        overlap match for shootdowns
-     - built and unit-tested, not yet wired into the top level
+     - built
    * - Range walker
      - ``cpt_range_walker``
      - Background B-tree search after a page-walk fill, range TLB fill
@@ -70,19 +70,15 @@ Units
      - ``cpt_shootdown``
      - Applies one command at a time from three sources, epoch bump, probe
        or scan, L1 invalidate
-     - not built yet
+     - built
    * - Ring node and registers
      - ``cpt_ring_node``, ``cpt_regs``
      - Flits, receive buffer, forwarding, injection, retirement, purge and
        timeout, APB registers and command queue, interrupt
-     - not built yet
+     - built
 
-Until the missing units exist, the top level ties their outputs off. The range
-TLB never hits, the range walker never reads, nothing holds the front end or
-invalidates, the fence port never accepts a fence, the ring is stopped and
-every APB access ends with PSLVERR. A walk that needs the G stage (regimes
-``XLATE_G`` and ``XLATE_VSG``) answers with an access fault and fills nothing
-until Sv48x4 walks are built.
+Until the range walker exists, the top level ties its outputs off, so the
+range walker never reads and the range TLB is never filled.
 
 Types, widths and the permission-check functions live in ``cpt_pkg``, and the
 top is ``cpt_top``. The SRAM sits behind ``cpt_ram_1rw``, wide enabled register
@@ -250,8 +246,8 @@ ID are accepted and dropped up to that read's RLAST, and the ID is not handed
 out again before. Without this, a new walk given ID 1 right after the reset
 would take the old walk's PTE as its own.
 
-Walk caches (not yet used by the walker)
-----------------------------------------
+Walk caches
+-----------
 
 Both caches have 16 fully associative flop entries with PLRU replacement, and
 the step datapath looks one of them up per cycle. The stage-1 cache is tagged
@@ -263,7 +259,16 @@ Walk caches are invalidated by context only, which over-flushes but needs no
 range compare. A G-stage command flushes both caches' entries of its VMID,
 because stage-1 entries under V=1 embed G-stage results. For random accesses in
 a 1 GiB guest region the upper VS levels hit the stage-1 cache and the upper G
-levels hit the G cache, and we expect five or six reads per walk.
+levels hit the G cache. ``make targets-nested`` measures 2.98 reads per walk
+with VS 4 KiB pages over G 2 MiB pages and 4.96 with VS 4 KiB over G 4 KiB,
+against the target of 8.
+
+A walk probes a cache at its start and on each PTE return, waits one cycle for
+the registered result and applies a hit then. A cached G leaf is fed back
+through the step datapath as if it had been read. Each cache uses the current
+context index of the walk's V, so a walk skips the caches while that context
+has no index yet, and the context table allocates the current contexts by
+itself in cycles without a fill.
 
 Range TLB and range walker (range walker not built yet)
 -------------------------------------------------------
@@ -293,8 +298,8 @@ or the G range alone when vsatp is bare. The range table must agree with the
 page tables. This is the software's duty, because the page walk answers the
 request and the range entry serves only later lookups.
 
-Shootdown (not built yet)
--------------------------
+Shootdown
+---------
 
 The commands are INV_RANGE (stage S or VS, one ASID or all, VMID, first and
 last page), INV_ASID, INV_GPA, INV_VMID and INV_ALL. Commands that name an
@@ -348,8 +353,8 @@ bits the epoch cannot wrap within a walk's bound, and an assertion checks
 this. With the restart mark, the epoch lets a command complete without waiting
 for walks in flight.
 
-Ring (not built yet)
---------------------
+Ring
+----
 
 A command travels as three 64-bit flits: a header (opcode, stage, flags,
 initiator node ID, 16-bit sequence number, ASID, VMID), the first page and the

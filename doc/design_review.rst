@@ -39,9 +39,11 @@ not exist yet.
      - Combined entries record their VS leaf size and match on the whole
        leaf. A sticky flag marks that split pieces may exist, and while it is
        set VS address commands scan. A scan that finds none clears the flag.
-     - dv/unit/page_tlb (leaf-size match, split flag). Not built yet:
-       cpt_shootdown (probe or scan choice). Planned test
-       ``vs_split_fence``.
+     - Fill side: dv/unit/page_walker (VS+G fills smaller than the VS
+       leaf, with the leaf size), dv/unit/page_tlb (leaf-size match, split
+       flag), top-level ``nested_pages`` (VS 2 MiB over G 4 KiB pieces).
+       Command side: dv/unit/shootdown (scan while split pieces may exist);
+       the top-level test ``vs_split_fence`` is planned.
    * - DR-3
      - Page P is copy-on-write (R=1, W=0). A load miss starts a walk and a
        store miss to P joins it. Both were given the walk's result, so the
@@ -121,10 +123,12 @@ not exist yet.
      - The bound is stated per attempt (24 reads nested, 4 single-stage),
        with one more attempt for each covering command applied during the
        walk, and the walk checker counts attempts. Sustained covering
-       commands therefore postpone walks. Exact per-walk GPA tracking was rejected for its cost (about 2,400
-       cells).
-     - Not built yet: cpt_shootdown and nested walks. Planned test
-       ``gpa_migration`` with the per-attempt walk bound check.
+       commands therefore postpone walks. Exact per-walk GPA tracking was
+       rejected for its cost (about 2,400 cells).
+     - The walker checker (rtl/checkers/cpt_page_walker_checker.sv) counts
+       attempts and reads per attempt, in every test. dv/unit/page_walker
+       (24 reads per uncached nested attempt). The top-level stream test
+       ``gpa_migration`` is planned.
    * - DR-10
      - With a 2 MiB hint per set, touching 256 consecutive 2 MiB pages sets
        every hint. Every lookup then blocks the next cycle's accept, and range

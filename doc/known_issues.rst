@@ -6,8 +6,6 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Features not built yet
 ----------------------
 
-- Sv48x4 walks are not built. Every miss in the G and VS+G regimes is answered with an access fault and nothing is filled, so the top-level test ``nested`` fails (listed in ``dv/known_failures.list``).
-- The walk caches exist as a unit (``cpt_walk_cache``, tested by ``dv/unit/walk_cache``) but the page walker does not use them yet, so every walk makes all its reads.
 - The range TLB exists as a unit (``cpt_range_tlb``, tested by ``dv/unit/range_tlb``) but is not wired into the top level, because the range walker that fills it is not built. Range hits never occur.
 - The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
 - The model counterexample cases in ``dv/tests/cases/`` (``model_ring_*`` and ``model_pipe_*``) do not run in any testbench yet, because the shootdown engine and the ring node they drive are not in the top level.

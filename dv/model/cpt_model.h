@@ -54,6 +54,50 @@ void cpt_model_translate(
     uint64_t *gpa_page, int *implicit_access,
     int *reads);
 
+/* Shootdown commands. A command travels as three words: cmd_t bits 111:76
+   (op, stage_vs, asid_all, vmid_all, asid, vmid), first_page and last_page. */
+enum {
+    CPT_OP_INV_RANGE = 1,
+    CPT_OP_INV_ASID = 2,
+    CPT_OP_INV_GPA = 3,
+    CPT_OP_INV_VMID = 4,
+    CPT_OP_INV_ALL = 5
+};
+
+/* Stage of a cached translation */
+enum { CPT_STAGE_S = 0, CPT_STAGE_VS = 1, CPT_STAGE_G = 2, CPT_STAGE_VSG = 3 };
+
+void cpt_model_fence_command(int kind, uint64_t rs1, int rs1_zero, int rs2, int rs2_zero,
+                             int vmid_now, uint64_t *header, uint64_t *first_page,
+                             uint64_t *last_page);
+void cpt_model_apb_command(uint32_t base_lo, uint32_t base_hi, uint32_t len_lo, uint32_t len_hi,
+                           uint32_t asid_reg, uint32_t vmid_reg, uint32_t op_reg,
+                           uint64_t *header, uint64_t *first_page, uint64_t *last_page);
+void cpt_model_l1_span(uint64_t header, uint64_t first_page, uint64_t last_page,
+                       uint64_t *l1_first_page, uint64_t *l1_last_page);
+int  cpt_model_command_covers(uint64_t header, uint64_t first_page, uint64_t last_page,
+                              int stage, int asid, int vmid, int global, uint64_t span_first,
+                              uint64_t span_last);
+
+/* Ordering rule. update writes a PTE and keeps the old value pending, described by the
+   stage, context and leaf span of the translations it changes. retire drops the pending
+   changes up to serial issued_after that a completed command covers. variants gives the
+   number of other memories a response may have used, which variant_apply sets up in turn
+   and variant_restore undoes. */
+uint64_t cpt_model_update(uint64_t pa, uint64_t value, int stage, int asid, int vmid,
+                          int global, uint64_t span_first, uint64_t span_last);
+uint64_t cpt_model_update_serial(void);
+int      cpt_model_pending_changes(void);
+int      cpt_model_retire(uint64_t header, uint64_t first_page, uint64_t last_page,
+                          uint64_t issued_after);
+void     cpt_model_retire_all(void);
+int      cpt_model_variants(void);
+void     cpt_model_variant_apply(int variant);
+void     cpt_model_variant_restore(void);
+
+/* A constant of the register header, by its name */
+uint32_t cpt_model_register(const char *name);
+
 #ifdef __cplusplus
 }
 #endif

@@ -3,6 +3,8 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_l1_port.sv
 dv/tb/tb_axi_slave.sv
+dv/tb/tb_command_agent.sv
 dv/tb/tb_top.sv
 dv/model/cpt_model.c
 dv/model/cpt_model_walk.c
+dv/model/cpt_model_cmd.c

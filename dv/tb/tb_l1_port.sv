@@ -42,6 +42,8 @@ module tb_l1_port
   longint unsigned accept_cycle[NUM_TAGS];
   bit              seen_valid[NUM_TAGS];
   longint unsigned valid_cycle[NUM_TAGS];
+  context_t        accept_context[NUM_TAGS];
+  longint unsigned applied_at_accept[NUM_TAGS];
 
   // Statistics
   int unsigned     accepted;
@@ -95,6 +97,8 @@ module tb_l1_port
       label[t] = 0;
       accept_cycle[t] = 0;
       valid_cycle[t] = 0;
+      accept_context[t] = '0;
+      applied_at_accept[t] = 0;
     end
     clear_stats();
     req_valid = 0;
@@ -137,7 +141,7 @@ module tb_l1_port
   function automatic void check_response(input int tag);
     int latency;
     latency = int'(valid_cycle[tag] - accept_cycle[tag]);
-    if (resp !== expected[tag]) begin
+    if (!response_allowed(accept_context[tag], sent[tag], resp, expected[tag])) begin
       fail($sformatf("%s response mismatch for %s accepted in cycle %0d\n  expected %s\n  seen     %s",
                      NAME, req_text(sent[tag]), accept_cycle[tag], resp_text(expected[tag]),
                      resp_text(resp)));
@@ -181,6 +185,8 @@ module tb_l1_port
         overdue[tag] = 0;
         sent[tag] = req;
         expected[tag] = model_expect(context_prev, req, walk_reads[tag]);
+        accept_context[tag] = context_prev;
+        applied_at_accept[tag] = commands_applied;
         model_reads += walk_reads[tag];
         label[tag] = presenting_label;
         accept_cycle[tag] = cycle;
@@ -217,10 +223,12 @@ module tb_l1_port
 
       // Response bound
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (busy[t] && !overdue[t] && cycle - accept_cycle[t] > response_bound) begin
+        longint unsigned bound;
+        bound = response_bound + (commands_issued - applied_at_accept[t]) * command_allowance;
+        if (busy[t] && !overdue[t] && cycle - accept_cycle[t] > bound) begin
           overdue[t] = 1;
           fail($sformatf("%s no response within %0d cycles for %s accepted in cycle %0d", NAME,
-                         response_bound, req_text(sent[t]), accept_cycle[t]));
+                         bound, req_text(sent[t]), accept_cycle[t]));
         end
       end
     end

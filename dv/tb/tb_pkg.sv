@@ -43,6 +43,90 @@ package tb_pkg;
       output int implicit_access,
       output int reads);
 
+  // Shootdown commands travel as cmd_t[111:76], first_page and last_page
+  import "DPI-C" function void cpt_model_fence_command(
+      input int kind,
+      input longint unsigned rs1,
+      input int rs1_zero,
+      input int rs2,
+      input int rs2_zero,
+      input int vmid_now,
+      output longint unsigned header,
+      output longint unsigned first_page,
+      output longint unsigned last_page);
+  import "DPI-C" function void cpt_model_apb_command(
+      input int unsigned base_lo,
+      input int unsigned base_hi,
+      input int unsigned len_lo,
+      input int unsigned len_hi,
+      input int unsigned asid_reg,
+      input int unsigned vmid_reg,
+      input int unsigned op_reg,
+      output longint unsigned header,
+      output longint unsigned first_page,
+      output longint unsigned last_page);
+  import "DPI-C" function void cpt_model_l1_span(
+      input longint unsigned header,
+      input longint unsigned first_page,
+      input longint unsigned last_page,
+      output longint unsigned l1_first_page,
+      output longint unsigned l1_last_page);
+  import "DPI-C" function int cpt_model_command_covers(
+      input longint unsigned header,
+      input longint unsigned first_page,
+      input longint unsigned last_page,
+      input int stage,
+      input int asid,
+      input int vmid,
+      input int global_entry,
+      input longint unsigned span_first,
+      input longint unsigned span_last);
+  import "DPI-C" function longint unsigned cpt_model_update(
+      input longint unsigned pa,
+      input longint unsigned value,
+      input int stage,
+      input int asid,
+      input int vmid,
+      input int global_entry,
+      input longint unsigned span_first,
+      input longint unsigned span_last);
+  import "DPI-C" function longint unsigned cpt_model_update_serial();
+  import "DPI-C" function int cpt_model_pending_changes();
+  import "DPI-C" function int cpt_model_retire(
+      input longint unsigned header,
+      input longint unsigned first_page,
+      input longint unsigned last_page,
+      input longint unsigned issued_after);
+  import "DPI-C" function void cpt_model_retire_all();
+  import "DPI-C" function int cpt_model_variants();
+  import "DPI-C" function void cpt_model_variant_apply(input int variant);
+  import "DPI-C" function void cpt_model_variant_restore();
+  import "DPI-C" function int unsigned cpt_model_register(input string name);
+
+  function automatic cmd_t cmd_from_words(longint unsigned header, longint unsigned first_page,
+                                          longint unsigned last_page);
+    cmd_t cmd;
+    cmd = {header[35:0], first_page[PN_W-1:0], last_page[PN_W-1:0]};
+    return cmd;
+  endfunction
+
+  function automatic longint unsigned cmd_header(cmd_t cmd);
+    return longint'(cmd[$bits(cmd_t)-1:2*PN_W]);
+  endfunction
+
+  function automatic string cmd_text(cmd_t cmd);
+    return $sformatf("op %0d stage_vs %b asid_all %b vmid_all %b asid %h vmid %h pages %h..%h",
+                     cmd.op, cmd.stage_vs, cmd.asid_all, cmd.vmid_all, cmd.asid, cmd.vmid,
+                     cmd.first_page, cmd.last_page);
+  endfunction
+
+  // Shootdown progress, for the response bound: every command applied while a request is
+  // outstanding may cost its walks one more attempt and stalls the front end.
+  longint unsigned commands_issued = 0;
+  longint unsigned commands_applied = 0;
+  longint unsigned command_allowance = 0;
+  int unsigned     stale_responses = 0;
+
   // Labels group requests for latency and rate figures
   localparam int NUM_LABELS = 16;
   localparam int LABEL_NONE = 0;
@@ -161,6 +245,32 @@ package tb_pkg;
     expected.gpa_page = gpa_page[PN_W-1:0];
     expected.implicit_access = implicit_access[0];
     return expected;
+  endfunction
+
+  // Ordering rule: a response may carry the translation of memory as it is now, or of memory
+  // as it was before a PTE change whose covering command has not completed at this node.
+  // The model keeps each changed PTE's old value until such a command completes (the L1
+  // invalidate carrying it is acknowledged by both L1s), and then only the new value is
+  // accepted.
+  function automatic bit response_allowed(input context_t context_value, input l1_req_t req,
+                                          input l1_resp_t resp, output l1_resp_t expected);
+    int reads;
+    int variants;
+    l1_resp_t old_expected;
+    expected = model_expect(context_value, req, reads);
+    if (resp === expected) return 1;
+    variants = cpt_model_variants();
+    for (int variant = 0; variant < variants; variant++) begin
+      cpt_model_variant_apply(variant);
+      old_expected = model_expect(context_value, req, reads);
+      cpt_model_variant_restore();
+      if (resp === old_expected) begin
+        expected = old_expected;
+        stale_responses++;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic string resp_text(input l1_resp_t resp);

@@ -8,6 +8,7 @@ module tb_top;
   // Walk and queueing allowances for the response bound
   localparam int STEP_CYCLES = 16;
   localparam int PIPE_CYCLES = 8;
+  localparam int SHOOTDOWN_CYCLES = 300;
 
   // Memory map of the generated tables
   localparam longint unsigned TABLE_BASE = 64'h0000_0080_0000_0000;
@@ -70,6 +71,22 @@ module tb_top;
   logic [FLIT_W-1:0]     ring_out_flit;
   logic                  ring_out_start;
   logic                  irq;
+  logic [NODE_W-1:0]     node_strap = '0;
+  logic                  fence_valid;
+  fence_req_t            fence_req;
+  logic                  itlb_inv_ack;
+  logic                  dtlb_inv_ack;
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0]            pstrb;
+  logic [2:0]            pprot;
+  logic                  ring_in_valid;
+  logic [FLIT_W-1:0]     ring_in_flit;
+  logic                  ring_in_start;
+  logic                  ring_out_ready;
 
   cpt_top u_dut (
     .clk            (clk),
@@ -88,15 +105,15 @@ module tb_top;
     .dtlb_resp_ready(dtlb_resp_ready),
     .dtlb_resp      (dtlb_resp),
     .ctx            (ctx),
-    .node_id        (4'd0),
-    .fence_valid    (1'b0),
+    .node_id        (node_strap),
+    .fence_valid    (fence_valid),
     .fence_ready    (fence_ready),
-    .fence_req      ('0),
+    .fence_req      (fence_req),
     .fence_done     (fence_done),
     .l1_inv_valid   (l1_inv_valid),
     .l1_inv         (l1_inv),
-    .itlb_inv_ack   (1'b0),
-    .dtlb_inv_ack   (1'b0),
+    .itlb_inv_ack   (itlb_inv_ack),
+    .dtlb_inv_ack   (dtlb_inv_ack),
     .axi_arvalid    (axi_arvalid),
     .axi_arready    (axi_arready),
     .axi_arid       (axi_arid),
@@ -112,22 +129,22 @@ module tb_top;
     .axi_rdata      (axi_rdata),
     .axi_rresp      (axi_rresp),
     .axi_rlast      (axi_rlast),
-    .psel           (1'b0),
-    .penable        (1'b0),
-    .pwrite         (1'b0),
-    .paddr          ('0),
-    .pwdata         ('0),
-    .pstrb          ('0),
-    .pprot          ('0),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .pprot          (pprot),
     .prdata         (prdata),
     .pready         (pready),
     .pslverr        (pslverr),
-    .ring_in_valid  (1'b0),
+    .ring_in_valid  (ring_in_valid),
     .ring_in_ready  (ring_in_ready),
-    .ring_in_flit   ('0),
-    .ring_in_start  (1'b0),
+    .ring_in_flit   (ring_in_flit),
+    .ring_in_start  (ring_in_start),
     .ring_out_valid (ring_out_valid),
-    .ring_out_ready (1'b1),
+    .ring_out_ready (ring_out_ready),
     .ring_out_flit  (ring_out_flit),
     .ring_out_start (ring_out_start),
     .irq            (irq)
@@ -158,6 +175,41 @@ module tb_top;
     .resp_valid  (dtlb_resp_valid),
     .resp_ready  (dtlb_resp_ready),
     .resp        (dtlb_resp)
+  );
+
+  tb_command_agent u_cmd (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cycle         (cycle),
+    .ctx           (ctx),
+    .node_id       (node_strap),
+    .fence_valid   (fence_valid),
+    .fence_ready   (fence_ready),
+    .fence_req     (fence_req),
+    .fence_done    (fence_done),
+    .l1_inv_valid  (l1_inv_valid),
+    .l1_inv        (l1_inv),
+    .itlb_inv_ack  (itlb_inv_ack),
+    .dtlb_inv_ack  (dtlb_inv_ack),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .pprot         (pprot),
+    .prdata        (prdata),
+    .pready        (pready),
+    .pslverr       (pslverr),
+    .ring_in_valid (ring_in_valid),
+    .ring_in_ready (ring_in_ready),
+    .ring_in_flit  (ring_in_flit),
+    .ring_in_start (ring_in_start),
+    .ring_out_valid(ring_out_valid),
+    .ring_out_ready(ring_out_ready),
+    .ring_out_flit (ring_out_flit),
+    .ring_out_start(ring_out_start),
+    .irq           (irq)
   );
 
   tb_axi_slave u_axi (
@@ -223,12 +275,6 @@ module tb_top;
       fail("axi_rready low out of reset");
     end
 
-    // No command is ever issued, so nothing may be invalidated or completed
-    if (rst_n && core_edges >= 2 && (l1_inv_valid !== 1'b0 || fence_done !== 1'b0)) begin
-      fail($sformatf("l1_inv_valid %b fence_done %b without any command", l1_inv_valid,
-                     fence_done));
-    end
-
     core_edges <= !rst_n ? 0 : (core_edges < 3 ? core_edges + 1 : core_edges);
     link_edges <= !axi_rst_n ? 0 : (link_edges < 3 ? link_edges + 1 : link_edges);
 
@@ -266,6 +312,11 @@ module tb_top;
             NUM_SLOTS * (u_itlb.ready_stall_max + u_dtlb.ready_stall_max + 2) + PIPE_CYCLES;
     u_itlb.response_bound = bound;
     u_dtlb.response_bound = bound;
+
+    // Each command applied while a request waits: the node figure, both L1 acknowledges and
+    // one more attempt of every walk ahead
+    command_allowance = SHOOTDOWN_CYCLES + 2 * u_cmd.ack_delay_max +
+                        NUM_SLOTS * walk_reads_max * (u_axi.read_bound() + STEP_CYCLES);
   endfunction
 
   function automatic void set_traffic_knobs(int unsigned valid_percent, int unsigned ready_percent,
@@ -1838,10 +1889,600 @@ module tb_top;
     end
   endtask
 
+  // Shootdowns
+
+  localparam longint unsigned VPN_MASK = (64'h1 << VPN_W) - 1;
+  localparam longint unsigned PN_MASK = (64'h1 << PN_W) - 1;
+
+  int unsigned repetitions;
+
+  // Write a leaf PTE through the model so that its old value stays allowed until a covering
+  // command completes. The span is the leaf's, in VA pages (S, VS, VS+G) or GPA pages (G).
+  function automatic void change_pte(longint unsigned address, longint unsigned pte, int stage,
+                                     int asid, int vmid, longint unsigned page, int level);
+    longint unsigned first;
+    bit global_entry;
+    first = align_page(page, level) & (stage == STAGE_G ? PN_MASK : VPN_MASK);
+    global_entry = ((pte | cpt_model_mem_read(address)) & PTE_GLOBAL) != 0;
+    void'(cpt_model_update(address, pte, stage, asid, vmid, int'(global_entry), first,
+                           first + (64'h1 << (9 * level)) - 1));
+  endfunction
+
+  function automatic void move_s_leaf(longint unsigned root, int asid, longint unsigned vpn,
+                                      int level, longint unsigned flags);
+    change_pte(pte_address(root, vpn, level), leaf_pte(random_ppn(level), flags), STAGE_S, asid, 0,
+               vpn, level);
+  endfunction
+
+  function automatic void move_g_leaf(longint unsigned gpa, int level, longint unsigned flags);
+    change_pte(g_pte_address(gpa, level), leaf_pte(random_ppn(level), flags), STAGE_G, 0,
+               int'(vsg_ctx.hgatp.vmid), gpa, level);
+  endfunction
+
+  function automatic longint unsigned va_of(longint unsigned vpn);
+    return canonical(vpn) << 12;
+  endfunction
+
+  task automatic wait_commands(int unsigned limit = 20000);
+    int unsigned waited = 0;
+    while (!u_cmd.idle()) begin
+      @(negedge clk);
+      if (++waited > limit) begin
+        fail($sformatf("%0d commands still open after %0d cycles", u_cmd.open_commands(), limit));
+        return;
+      end
+    end
+  endtask
+
+  // Wait until the walk for a page has read the given PTE, then a random number of cycles
+  task automatic wait_read(longint unsigned address, int unsigned reads_seen, int unsigned extra);
+    for (int waited = 0; u_axi.reads_of(address) == reads_seen && waited < 4000; waited++) begin
+      @(negedge clk);
+    end
+    repeat (extra) @(negedge clk);
+  endtask
+
+  task automatic test_fence_kinds();
+    longint unsigned vpn;
+    longint unsigned gpa;
+    context_t s_ctx;
+    int unsigned asid;
+    int unsigned vmid;
+
+    // SFENCE.VMA, V=0
+    root_a = new_table();
+    s_ctx = s_context(16'h15, root_a);
+    set_context(s_ctx);
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    for (int round = 0; round < 2; round++) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        bit rs1_zero = variant[1];
+        bit rs2_zero = variant[0];
+        vpn = vpn_of(20 + 4 * round + variant, 3, 4, 5);
+        write_pte(root_a, vpn, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+        run_case("sfence warm", variant % 2, make_req(vpn, ACCESS_STORE, PRIV_S), RESULT_OK);
+        move_s_leaf(root_a, 16'h15, vpn, 0, round == 0 ? VS_FLAGS_ALL : PTE_READ | PTE_ACCESSED);
+        u_cmd.fence(FENCE_SFENCE_VMA, va_of(vpn), rs1_zero, 16'h15, rs2_zero);
+        run_case($sformatf("sfence rs1_zero %b rs2_zero %b", rs1_zero, rs2_zero), 1 - variant % 2,
+                 make_req(vpn, ACCESS_STORE, PRIV_S), round == 0 ? RESULT_OK : RESULT_PAGE_FAULT);
+      end
+    end
+
+    // HFENCE.VVMA under VS+G, then HFENCE.GVMA
+    nested_env();
+    asid = vsg_ctx.vsatp.asid;
+    vmid = vsg_ctx.hgatp.vmid;
+    for (int variant = 0; variant < 4; variant++) begin
+      bit rs1_zero = variant[1];
+      bit rs2_zero = variant[0];
+      vpn = nested_page(gpa);
+      run_case("hfence.vvma warm", 0, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+      change_pte(pte_address(vs_root, vpn, 0), leaf_pte(new_gpa(), VS_FLAGS_ALL), STAGE_VSG,
+                 asid, vmid, vpn, 0);
+      map_g(align_page(leaf_pte(0, 0), 0) | ((cpt_model_mem_read(pte_address(vs_root, vpn, 0)) >> 10) & PPN_MASK), 0,
+            G_FLAGS_ALL);
+      u_cmd.fence(FENCE_HFENCE_VVMA, va_of(vpn), rs1_zero, asid, rs2_zero);
+      guest_case($sformatf("hfence.vvma rs1_zero %b rs2_zero %b", rs1_zero, rs2_zero), 1,
+                 vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    end
+    for (int variant = 0; variant < 4; variant++) begin
+      bit rs1_zero = variant[1];
+      bit rs2_zero = variant[0];
+      vpn = nested_page(gpa);
+      run_case("hfence.gvma warm", 1, vreq(vpn, ACCESS_STORE), RESULT_OK);
+      move_g_leaf(gpa, 0, G_FLAGS_READ);
+      u_cmd.fence(FENCE_HFENCE_GVMA, gpa << 10, rs1_zero, vmid, rs2_zero);
+      guest_case($sformatf("hfence.gvma rs1_zero %b rs2_zero %b", rs1_zero, rs2_zero), 0,
+                 vreq(vpn, ACCESS_STORE), RESULT_GUEST_PAGE_FAULT, gpa);
+    end
+
+    // G regime: GVMA by GPA with the VMID
+    set_context(g_only_ctx());
+    gpa = new_gpa();
+    map_g(gpa, 1, G_FLAGS_ALL);
+    run_case("G only warm", 0, vreq(gpa, ACCESS_LOAD), RESULT_OK);
+    move_g_leaf(gpa, 1, G_FLAGS_ALL);
+    u_cmd.fence(FENCE_HFENCE_GVMA, (align_page(gpa, 1) + 77) << 10, 0, vmid, 0);
+    run_case("G only after hfence.gvma at another page of the 2M", 1, vreq(gpa, ACCESS_LOAD),
+             RESULT_OK);
+  endtask
+
+  // Kernel flow: three queued commands, polled and then taken by interrupt
+  task automatic test_apb_kernel();
+    longint unsigned vpn;
+    longint unsigned gpa;
+    longint unsigned gpa_new;
+    int unsigned value;
+    int unsigned seq;
+    context_t kernel_ctx;
+
+    nested_env();
+    u_cmd.apb_read(u_cmd.CPT_REG_ID, value);
+    if (value != u_cmd.CPT_ID_RESET) fail($sformatf("ID reads %h", value));
+    u_cmd.apb_read(u_cmd.CPT_REG_NODE_ID, value);
+    if (value != node_strap) fail($sformatf("NODE_ID reads %h with strap %h", value, node_strap));
+
+    kernel_ctx = vsg_ctx;
+    kernel_ctx.vsatp.asid = 16'h2a;
+    kernel_ctx.hgatp.vmid = 14'h3;
+    vsg_ctx = kernel_ctx;
+    set_context(kernel_ctx);
+
+    // INV_RANGE asid=0x2a vmid=3 base=0x7f0000000000 len=64GiB stage=VS
+    vpn = (64'h7f00000000 >> 12) + 64'h12345;
+    gpa = new_gpa();
+    map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 0, G_FLAGS_ALL);
+    run_case("kernel VS page warm", 0, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+    gpa_new = new_gpa();
+    map_g(gpa_new, 0, G_FLAGS_ALL);
+    change_pte(pte_address(vs_root, vpn, 0), leaf_pte(gpa_new, VS_FLAGS_ALL), STAGE_VSG, 16'h2a,
+               3, vpn, 0);
+    u_cmd.push_command(OP_INV_RANGE, 1, 16'h2a, 0, 3, 0, 64'h7f00_0000_0000, 64'd64 << 30, seq);
+    u_cmd.wait_complete(seq);
+    run_case("kernel VS page after INV_RANGE", 1, vreq(vpn, ACCESS_LOAD), RESULT_OK);
+
+    // INV_GPA vmid=3 base=0x4000000000 len=1GiB
+    vpn = new_vpn();
+    gpa = (64'h40_0000_0000 >> 12) + 64'h2_0005;
+    map_vs(vpn, 0, gpa, VS_FLAGS_ALL);
+    map_g(gpa, 0, G_FLAGS_ALL);
+    run_case("kernel guest page warm", 0, vreq(vpn, ACCESS_STORE), RESULT_OK);
+    move_g_leaf(gpa, 0, G_FLAGS_ALL);
+    u_cmd.push_command(OP_INV_GPA, 0, 0, 0, 3, 0, 64'h40_0000_0000, 64'd1 << 30, seq);
+    u_cmd.wait_complete(seq);
+    run_case("kernel guest page after INV_GPA", 1, vreq(vpn, ACCESS_STORE), RESULT_OK);
+
+    // INV_ASID asid=0x2a, stage S, completion by interrupt
+    root_a = new_table();
+    set_context(s_context(16'h2a, root_a));
+    vpn = vpn_of(40, 1, 2, 3);
+    write_pte(root_a, vpn, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+    run_case("kernel S page warm", 0, make_req(vpn, ACCESS_LOAD, PRIV_S), RESULT_OK);
+    move_s_leaf(root_a, 16'h2a, vpn, 0, VS_FLAGS_ALL);
+    u_cmd.apb_write(u_cmd.CPT_REG_IRQ_STATUS, u_cmd.CPT_IRQ_MASK);
+    u_cmd.apb_write(u_cmd.CPT_REG_IRQ_ENABLE, u_cmd.CPT_IRQ_COMPLETE);
+    if (irq !== 1'b0) fail("irq high before the push");
+    u_cmd.push_command(OP_INV_ASID, 0, 16'h2a, 0, 0, 0, 0, 0, seq);
+    for (int waited = 0; irq !== 1'b1; waited++) begin
+      @(negedge clk);
+      if (waited > 20000) begin
+        fail("no interrupt after INV_ASID");
+        break;
+      end
+    end
+    u_cmd.apb_read(u_cmd.CPT_REG_IRQ_STATUS, value);
+    if ((value & u_cmd.CPT_IRQ_COMPLETE) == 0) fail($sformatf("IRQ_STATUS %h with irq high", value));
+    u_cmd.wait_complete(seq, 10);
+    u_cmd.apb_read(u_cmd.CPT_REG_SUBMIT_SEQ, value);
+    if (value != seq) fail($sformatf("SUBMIT_SEQ %0d after %0d pushes", value, seq));
+    u_cmd.apb_write(u_cmd.CPT_REG_IRQ_STATUS, u_cmd.CPT_IRQ_COMPLETE);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
+    run_case("kernel S page after INV_ASID", 1, make_req(vpn, ACCESS_LOAD, PRIV_S), RESULT_OK);
+    if (u_cmd.commands_sent != 3) fail($sformatf("%0d commands sent on the ring, 3 pushed",
+                                                 u_cmd.commands_sent));
+  endtask
+
+  // A range-table word changes the translations of the range it describes
+  function automatic void range_word(longint unsigned address, longint unsigned value,
+                                     longint unsigned base_vpn, int pages);
+    void'(cpt_model_update(address, value, STAGE_S, 16'h33, 0, 0, base_vpn & VPN_MASK,
+                           (base_vpn & VPN_MASK) + pages - 1));
+  endfunction
+
+  // A range of 64 pages backed by both the page tables and a range table. INV_RANGE drops
+  // the middle of it, whose pages then move.
+  task automatic test_range_split();
+    localparam int PAGES = 64;
+    longint unsigned base_vpn;
+    longint unsigned base_ppn;
+    longint unsigned node;
+    longint unsigned perm;
+    int unsigned seq;
+    context_t range_ctx;
+    root_a = new_table();
+    base_vpn = vpn_of(50, 7, 8, 0);
+    base_ppn = random_ppn(0);
+    perm = PTE_READ | PTE_WRITE | PTE_ACCESSED | PTE_DIRTY;
+    for (int i = 0; i < PAGES; i++) write_pte(root_a, base_vpn + i, 0, leaf_pte(base_ppn + i, perm));
+    node = cpt_model_alloc_table(1) << 12;
+    cpt_model_mem_write(node, 64'h1 | 64'h2 | (64'd1 << 2));
+    cpt_model_mem_write(node + 8, base_vpn & VPN_MASK);
+    cpt_model_mem_write(node + 16, (base_vpn & VPN_MASK) + PAGES - 1);
+    cpt_model_mem_write(node + 24, ((base_ppn - (base_vpn & VPN_MASK)) & PPN_MASK) | (perm << 55));
+    range_ctx = s_context(16'h33, root_a);
+    range_ctx.range_root_s.enable = 1;
+    range_ctx.range_root_s.node = node[PA_W-1:6];
+    set_context(range_ctx);
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    for (int i = 0; i < PAGES; i += 7) begin
+      run_case("range warm", i % 2, make_req(base_vpn + i, ACCESS_LOAD, PRIV_S), RESULT_OK);
+    end
+    repeat (200) @(negedge clk);
+    for (int i = 0; i < PAGES; i += 5) begin
+      run_case("range hit", i % 2, make_req(base_vpn + i, ACCESS_STORE, PRIV_S), RESULT_OK);
+    end
+
+    // Split: the middle 16 pages move, the descriptor keeps the two ends
+    for (int i = 16; i < 32; i++) move_s_leaf(root_a, 16'h33, base_vpn + i, 0, perm);
+    range_word(node, 64'h1 | 64'h2 | (64'd2 << 2), base_vpn, PAGES);
+    range_word(node + 16, (base_vpn & VPN_MASK) + 15, base_vpn, PAGES);
+    range_word(node + 32, (base_vpn & VPN_MASK) + 32, base_vpn, PAGES);
+    range_word(node + 40, (base_vpn & VPN_MASK) + PAGES - 1, base_vpn, PAGES);
+    range_word(node + 48, cpt_model_mem_read(node + 24), base_vpn, PAGES);
+    u_cmd.push_command(OP_INV_RANGE, 0, 16'h33, 0, 0, 0, va_of(base_vpn + 16) & ((64'h1 << 48) - 1),
+                       64'd16 << 12, seq);
+    u_cmd.wait_complete(seq);
+    for (int i = 0; i < PAGES; i += 3) begin
+      run_case("range after split", i % 2, make_req(base_vpn + i, ACCESS_LOAD, PRIV_S), RESULT_OK);
+    end
+    if (u_axi.reads_of(node) == 0) begin
+      fail("no range-table node read: the range walker fills no range entry, so the split was not exercised on a range entry");
+    end
+  endtask
+
+  // The L1 invalidate carries S and VS spans widened to 512 GiB boundaries (SR-2); the agent
+  // compares every invalidate with the model's form of the command
+  task automatic test_l1_inv_span();
+    int unsigned seq;
+    longint unsigned base;
+    root_a = new_table();
+    set_context(s_context(16'h61, root_a));
+    write_pte(root_a, vpn_of(5, 5, 5, 5), 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+    for (int round = 0; round < 12; round++) begin
+      run_case("page between commands", round % 2, make_req(vpn_of(5, 5, 5, 5), ACCESS_LOAD, PRIV_S),
+               RESULT_OK);
+      base = (rng_next() & ((64'h1 << 47) - 1)) & ~64'hfff;
+      u_cmd.push_command(OP_INV_RANGE, round % 2, 16'h61, round % 3 == 0, 14'h7, 0, base,
+                         longint'(rand_range(0, 3)) << (12 + 9 * rand_range(0, 3)), seq);
+      u_cmd.wait_complete(seq);
+      u_cmd.fence(round % 2 == 0 ? FENCE_SFENCE_VMA : FENCE_HFENCE_VVMA, va_of(rng_next()), 0,
+                  16'h61, round % 4 == 1);
+    end
+    u_cmd.push_command(OP_INV_ASID, 1, 16'h61, 0, 14'h7, 0, 64'h1234_5678_9000, 64'd1 << 20, seq);
+    u_cmd.wait_complete(seq);
+    u_cmd.push_command(OP_INV_RANGE, 0, 0, 1, 0, 0, 64'h7fff_ffff_f000, 64'd1 << 40, seq);
+    u_cmd.wait_complete(seq);
+  endtask
+
+  // A covering fence lands at a random time during the walk of the page it covers (DR-5)
+  task automatic test_walk_race();
+    longint unsigned vpn;
+    longint unsigned leaf;
+    longint unsigned others[$];
+    int unsigned reads_seen;
+    int unsigned extra;
+    root_a = new_table();
+    set_context(s_context(16'h44, root_a));
+    for (int i = 0; i < 24; i++) begin
+      others.push_back(vpn_of(60 + i % 4, i, 9, 9));
+      write_pte(root_a, others[i], 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+    end
+    for (int round = 0; round < repetitions; round++) begin
+      set_traffic_knobs(100, round % 3 == 0 ? 30 : 90, 80, 80, 2, 20);
+      vpn = vpn_of(100 + round / 400, (round / 8) % 512, 30 + round % 8, 1);
+      write_pte(root_a, vpn, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+      leaf = pte_address(root_a, vpn, 0);
+      reads_seen = u_axi.reads_of(leaf);
+      push(round % 2, make_req(vpn, ACCESS_LOAD, PRIV_S));
+      for (int i = 0; i < 3; i++) push(i % 2, make_req(others[rand_range(0, 23)], ACCESS_LOAD, PRIV_S));
+      extra = rand_range(0, 24);
+      if (chance(30)) repeat (rand_range(0, 12)) @(negedge clk);
+      else wait_read(leaf, reads_seen, extra);
+      if (chance(40)) push(1 - round % 2, make_req(vpn, ACCESS_STORE, PRIV_S));
+      move_s_leaf(root_a, 16'h44, vpn, 0, chance(50) ? VS_FLAGS_ALL : PTE_READ | PTE_ACCESSED);
+      u_cmd.fence(FENCE_SFENCE_VMA, va_of(vpn), 0, 16'h44, chance(20));
+      push(round % 2, make_req(vpn, ACCESS_LOAD, PRIV_S));
+      wait_idle();
+    end
+  endtask
+
+  // INV_GPA for one guest page must drop combined entries of every guest page over it (DR-1)
+  task automatic test_gpa_combined();
+    longint unsigned gpa;
+    longint unsigned vpns[$];
+    int unsigned seq;
+    nested_env();
+    for (int round = 0; round < 4; round++) begin
+      gpa = new_gpa();
+      map_g(gpa, 0, G_FLAGS_ALL);
+      vpns.delete();
+      for (int i = 0; i < 10; i++) begin
+        vpns.push_back(vpn_of(vs_region, 5, 6, 17 * i + round));
+        map_vs(vpns[i], 0, gpa, VS_FLAGS_ALL);
+        run_case("combined warm", i % 2, vreq(vpns[i], ACCESS_STORE), RESULT_OK);
+      end
+      vs_region++;
+      move_g_leaf(gpa, 0, round % 2 == 0 ? G_FLAGS_ALL : G_FLAGS_READ);
+      if (round < 2) begin
+        u_cmd.fence(FENCE_HFENCE_GVMA, gpa << 10, 0, vsg_ctx.hgatp.vmid, round == 1);
+      end else begin
+        u_cmd.push_command(OP_INV_GPA, 0, 0, 0, vsg_ctx.hgatp.vmid, round == 3, gpa << 12, 4096, seq);
+        u_cmd.wait_complete(seq);
+      end
+      foreach (vpns[i]) begin
+        run_case("combined after INV_GPA", i % 2, vreq(vpns[i], ACCESS_STORE),
+                 round % 2 == 0 ? RESULT_OK : RESULT_GUEST_PAGE_FAULT);
+      end
+    end
+  endtask
+
+  // A guest 2 MiB page over 4 KiB host pages is cached in pieces. A fence at its base must
+  // drop every piece (DR-2).
+  task automatic test_vs_split_fence();
+    longint unsigned vpn;
+    longint unsigned gpa;
+    longint unsigned offsets[$];
+    nested_env();
+    for (int round = 0; round < 4; round++) begin
+      vpn = vpn_of(vs_region++, 9, 10 + round, 0);
+      gpa = align_page(new_gpa(), 1);
+      map_vs(vpn, 1, gpa, VS_FLAGS_ALL);
+      offsets.delete();
+      for (int i = 0; i < 12; i++) begin
+        offsets.push_back(64'd1 + 64'd41 * i + round);
+        map_g(gpa + offsets[i], 0, G_FLAGS_ALL);
+        run_case("split piece warm", i % 2, vreq(vpn + offsets[i], ACCESS_STORE), RESULT_OK);
+      end
+      change_pte(pte_address(vs_root, vpn, 1), leaf_pte(gpa, VS_FLAGS_ALL & ~PTE_WRITE), STAGE_VSG,
+                 vsg_ctx.vsatp.asid, vsg_ctx.hgatp.vmid, vpn, 1);
+      u_cmd.fence(FENCE_HFENCE_VVMA, va_of(vpn + (round == 3 ? 64'd500 : 64'd0)), 0,
+                  vsg_ctx.vsatp.asid, round == 2);
+      foreach (offsets[i]) begin
+        run_case("split piece store after the fence", i % 2, vreq(vpn + offsets[i], ACCESS_STORE),
+                 RESULT_PAGE_FAULT);
+      end
+    end
+  endtask
+
+  // A fence at one page of a superpage covers walks and entries anywhere in it (DR-6, SR-3)
+  task automatic test_fence_in_large_leaf();
+    longint unsigned vpn;
+    longint unsigned target;
+    longint unsigned fenced;
+    int unsigned reads_seen;
+    root_a = new_table();
+    set_context(s_context(16'h46, root_a));
+    set_traffic_knobs(100, 80, 80, 80, 4, 20);
+    for (int round = 0; round < repetitions; round++) begin
+      int level = round % 3 == 2 ? 3 : 1;
+      vpn = level == 3 ? vpn_of(300 + round, 0, 0, 0) : vpn_of(70 + round / 256, round % 256, 0, 0);
+      write_pte(root_a, vpn, level, leaf_pte(random_ppn(level), VS_FLAGS_ALL));
+      if (level == 3) begin
+        target = vpn + (longint'(rand_range(0, 511)) << 18) + rand_range(0, 1000);
+        fenced = vpn + (longint'(rand_range(0, 511)) << 18) + rand_range(0, 1000);
+        run_case("512G piece warm", 0, make_req(vpn + (64'd3 << 18), ACCESS_LOAD, PRIV_S), RESULT_OK);
+      end else begin
+        target = vpn + rand_range(0, 511);
+        fenced = vpn + rand_range(0, 511);
+      end
+      reads_seen = u_axi.reads_of(pte_address(root_a, vpn, level));
+      push(round % 2, make_req(target, ACCESS_STORE, PRIV_S));
+      wait_read(pte_address(root_a, vpn, level), reads_seen, rand_range(0, 20));
+      move_s_leaf(root_a, 16'h46, vpn, level, chance(50) ? VS_FLAGS_ALL : PTE_READ | PTE_ACCESSED);
+      u_cmd.fence(FENCE_SFENCE_VMA, va_of(fenced), 0, 16'h46, 0);
+      push(1 - round % 2, make_req(target, ACCESS_STORE, PRIV_S));
+      if (level == 3) push(round % 2, make_req(vpn + (64'd3 << 18), ACCESS_LOAD, PRIV_S));
+      wait_idle();
+    end
+  endtask
+
+  // Guest pages migrate under nested traffic, each move followed by INV_GPA (DR-9)
+  task automatic test_gpa_migration();
+    longint unsigned vpns[$];
+    longint unsigned gpas[$];
+    longint unsigned gpa;
+    int unsigned seq;
+    bit done;
+    nested_env();
+    set_traffic_knobs(90, 80, 80, 80, 2, 16);
+    for (int i = 0; i < 16; i++) begin
+      vpns.push_back(nested_page(gpa));
+      gpas.push_back(gpa);
+    end
+    done = 0;
+    fork
+      begin
+        while (!done) begin
+          @(negedge clk);
+          for (int port = 0; port < 2; port++) begin
+            if (chance(50) && (port == 0 ? u_itlb.pending.size() : u_dtlb.pending.size()) < 2) begin
+              push(port, vreq(vpns[rand_range(0, 15)], chance(30) ? ACCESS_STORE : ACCESS_LOAD));
+            end
+          end
+        end
+      end
+      begin
+        for (int move = 0; move < repetitions; move++) begin
+          int index = rand_range(0, 15);
+          repeat (rand_range(0, 30)) @(negedge clk);
+          move_g_leaf(gpas[index], 0, G_FLAGS_ALL);
+          if (move % 4 == 3) begin
+            u_cmd.push_command(OP_INV_GPA, 0, 0, 0, vsg_ctx.hgatp.vmid, 0, gpas[index] << 12, 0, seq);
+            u_cmd.wait_complete(seq);
+          end else begin
+            u_cmd.fence(FENCE_HFENCE_GVMA, gpas[index] << 10, 0, vsg_ctx.hgatp.vmid, 0);
+          end
+        end
+        done = 1;
+      end
+    join
+    wait_idle();
+  endtask
+
+  // Random traffic while leaves move and random covering commands follow
+  task automatic test_shootdown_random(int unsigned count);
+    bit done;
+    random_mix = 1;
+    root_a = new_table();
+    plan_space(8, 32, 8, 2);
+    map_space(root_a, 8, 0);
+    set_context(s_context(16'h2a, root_a));
+    set_traffic_knobs(70, 70, 70, 70, 1, 16);
+    done = 0;
+    fork
+      begin
+        run_traffic(count);
+        done = 1;
+      end
+      begin
+        int unsigned seq;
+        while (!done) begin
+          int index = rand_range(0, space_vpn.size() - 1);
+          longint unsigned vpn = space_vpn[index];
+          int level = space_level[index];
+          longint unsigned page = vpn + rand_range(0, (1 << (9 * level)) - 1);
+          repeat (rand_range(10, 200)) @(negedge clk);
+          if (done) break;
+          move_s_leaf(root_a, 16'h2a, vpn, level, random_flags() & ~PTE_GLOBAL);
+          case (rand_range(0, 5))
+            0: u_cmd.fence(FENCE_SFENCE_VMA, va_of(page), 0, 16'h2a, 0, chance(50));
+            1: u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 16'h2a, 0, chance(50));
+            2: u_cmd.fence(FENCE_SFENCE_VMA, va_of(page), 0, 0, 1, chance(50));
+            3: begin
+              u_cmd.push_command(OP_INV_RANGE, 0, 16'h2a, 0, 0, 0, va_of(page) & ((64'h1 << 48) - 1),
+                                 longint'(rand_range(0, 40)) << 12, seq);
+              if (chance(50)) u_cmd.wait_complete(seq);
+            end
+            4: begin
+              u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+              if (chance(50)) u_cmd.wait_complete(seq);
+            end
+            default: u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 0, 1, chance(50));
+          endcase
+          if (u_cmd.open_commands() > 3) wait_commands();
+        end
+      end
+    join
+    wait_commands();
+  endtask
+
+  // Reset of rst_n while a command is in the engine, in the queue or on the ring
+  task automatic test_shootdown_reset();
+    longint unsigned vpn;
+    int unsigned seq;
+    int unsigned value;
+    root_a = new_table();
+    plan_space(4, 8, 2);
+    map_space(root_a, 0, 0);
+    set_context(s_context(16'h51, root_a));
+    set_traffic_knobs(90, 80, 80, 80, 2, 16);
+    for (int round = 0; round < repetitions; round++) begin
+      vpn = space_vpn[rand_range(0, space_vpn.size() - 1)];
+      fork
+        run_traffic(100);
+      join_none
+      repeat (rand_range(5, 40)) @(negedge clk);
+      if (round % 2 == 0) begin
+        fork
+          u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 16'h51, 0);
+        join_none
+      end else begin
+        u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+      end
+      repeat (rand_range(0, 40)) @(negedge clk);
+      traffic_paused = 1;
+      rst_n = 0;
+      u_itlb.flush();
+      u_dtlb.flush();
+      repeat (rand_range(1, 6)) @(negedge clk);
+      rst_n = 1;
+      repeat (4) @(negedge clk);
+      traffic_paused = 0;
+      wait fork;
+
+      // The node works again: its own stale returns are dropped and new commands complete
+      u_cmd.apb_read(u_cmd.CPT_REG_SUBMIT_SEQ, value);
+      if (value != 0) fail($sformatf("SUBMIT_SEQ %0d after reset", value));
+      move_s_leaf(root_a, 16'h51, vpn, space_level[0] == 0 ? 0 : 0, VS_FLAGS_ALL);
+      u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+      u_cmd.wait_complete(seq);
+      u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 0, 1);
+      run_traffic(100);
+    end
+  endtask
+
+  // Node shootdown time under random walks: from the fence handshake to fence_done, and for a
+  // queued INV_ALL from the CMD_OP write to the second L1 acknowledge
+  task automatic test_shootdown_targets();
+    longint unsigned worst[3];
+    bit done;
+    int unsigned seq;
+    random_mix = 0;
+    root_a = new_table();
+    plan_space(8, 32, 8);
+    map_space(root_a, 0, 0);
+    set_context(s_context(16'h2b, root_a));
+    set_traffic_knobs(80, 80, 70, 70, 2, 24);
+    u_cmd.ack_delay_max = 2;
+    update_bound();
+    worst = '{0, 0, 0};
+    done = 0;
+    fork
+      begin
+        run_traffic(repetitions * 40);
+        done = 1;
+      end
+      begin
+        for (int round = 0; round < repetitions && !done; round++) begin
+          int index;
+          repeat (rand_range(20, 80)) @(negedge clk);
+          case (round % 3)
+            0: u_cmd.fence(FENCE_SFENCE_VMA, va_of(space_vpn[rand_range(0, space_vpn.size() - 1)]),
+                           0, 16'h2b, 0);
+            1: u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 16'h2b, 0);
+            default: begin
+              u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+              u_cmd.wait_complete(seq);
+            end
+          endcase
+          index = u_cmd.commands.size() - 1;
+          if (round % 3 == 2) begin
+            if (u_cmd.commands[index].applied_cycle - u_cmd.commands[index].issue_cycle > worst[2])
+              worst[2] = u_cmd.commands[index].applied_cycle - u_cmd.commands[index].issue_cycle;
+          end else if (u_cmd.commands[index].done_cycle - u_cmd.commands[index].issue_cycle > worst[round % 3]) begin
+            worst[round % 3] = u_cmd.commands[index].done_cycle - u_cmd.commands[index].issue_cycle;
+          end
+        end
+      end
+    join
+    $display("TARGET shootdown_cycles probe=%0d scan=%0d all=%0d (limit %0d)", worst[0], worst[1],
+             worst[2], SHOOTDOWN_CYCLES);
+    for (int k = 0; k < 3; k++) begin
+      if (worst[k] == 0) fail($sformatf("shootdown kind %0d not measured", k));
+      if (worst[k] > SHOOTDOWN_CYCLES) begin
+        fail($sformatf("shootdown kind %0d took %0d cycles, the figure is %0d", k, worst[k],
+                       SHOOTDOWN_CYCLES));
+      end
+    end
+  endtask
+
   // Test sequence
 
   string       test_name;
   int unsigned seed;
+  int unsigned node_value;
 
   initial begin
     // Resets fall after time 0, so that every flop sees the edge whatever the start order
@@ -1866,6 +2507,8 @@ module tb_top;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("repetitions=%d", repetitions)) repetitions = 60;
+    if ($value$plusargs("node=%d", node_value)) node_strap = NODE_W'(node_value);
     rng_seed(seed);
     $display("test %s seed %0d", test_name, seed);
     cpt_model_reset();
@@ -1890,6 +2533,18 @@ module tb_top;
       "nested_faults": test_nested_faults();
       "nested_pages": test_nested_pages();
       "nested_targets": test_nested_targets();
+      "fence_kinds": test_fence_kinds();
+      "apb_kernel": test_apb_kernel();
+      "range_split": test_range_split();
+      "walk_race": test_walk_race();
+      "l1_inv_span": test_l1_inv_span();
+      "gpa_combined": test_gpa_combined();
+      "vs_split_fence": test_vs_split_fence();
+      "fence_in_large_leaf": test_fence_in_large_leaf();
+      "gpa_migration": test_gpa_migration();
+      "shootdown_random": test_shootdown_random(4000);
+      "shootdown_reset": test_shootdown_reset();
+      "shootdown_targets": test_shootdown_targets();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1919,9 +2574,24 @@ module tb_top;
         end
       end
     end
-    if (u_axi.reads > u_itlb.model_reads + u_dtlb.model_reads) begin
-      fail($sformatf("%0d AXI reads, more than the %0d that one uncached walk per request needs",
-                     u_axi.reads, u_itlb.model_reads + u_dtlb.model_reads));
+    // A command may restart every walk in flight once
+    if (u_axi.reads > u_itlb.model_reads + u_dtlb.model_reads +
+                      commands_issued * NUM_WALKS * walk_reads_max) begin
+      fail($sformatf("%0d AXI reads, more than the %0d that one uncached walk per request and one more attempt of every walk per command need",
+                     u_axi.reads, u_itlb.model_reads + u_dtlb.model_reads +
+                     commands_issued * NUM_WALKS * walk_reads_max));
+    end
+
+    // Every command completes, and every PTE change was covered by one
+    wait_commands();
+    if (cpt_model_pending_changes() != 0) begin
+      fail($sformatf("%0d PTE changes never covered by a completed command",
+                     cpt_model_pending_changes()));
+    end
+    if (commands_issued != 0) begin
+      $display("shootdowns: %0d commands, %0d fences done, %0d sent on the ring, %0d purge markers, %0d responses matched only an old translation",
+               commands_issued, u_cmd.fences_done, u_cmd.commands_sent, u_cmd.markers_seen,
+               stale_responses);
     end
     if (error_count != 0) $fatal(1, "TEST FAILED: %0d errors", error_count);
     $display("TEST PASSED");

@@ -222,6 +222,21 @@ test:
 	    exit (failed > 0) \
 	  }' $(sort $(RESULTS)) /dev/null
 
+# Line and branch coverage over the Verilator runs of make test
+
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_BUILD := $(VERILATOR_BUILD) --coverage-line --coverage-user
+COVERAGE_TARGET := 90
+
+.PHONY: coverage
+
+coverage:
+	@BUILD_DIR=$(COVERAGE_DIR) JOBS=$(NPROC) RUN_LIMIT=$(RUN_LIMIT) TARGET=$(COVERAGE_TARGET) \
+	  RUNS='$(addprefix unit.,$(UNITS)) $(TOP_RUNS)' \
+	  VERILATOR_BUILD='$(COVERAGE_BUILD)' RUN_OPTS='$(call VERILATOR_RUN_OPTS,$$seed)' \
+	  TESTS_LIST=$(TESTS_LIST) TOP_TB_LIST=$(TOP_TB_LIST) MODEL_CFLAGS='$(MODEL_CFLAGS)' \
+	  dv/coverage/run.sh
+
 # Elaboration check
 
 ELAB_DIR := $(BUILD)/elab
@@ -269,6 +284,22 @@ targets-nested:
 	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
 	  [ $$(grep -c '^TARGET nested_reads_per_walk=[0-9.]* (' $$log) -ne 2 ]; then \
 	  echo "FAIL targets-nested (exit $$rc, see $$log)"; exit 1; \
+	fi
+
+# Node shootdown time for a probe, a scan and INV_ALL under random walks
+
+.PHONY: targets-shootdown
+
+targets-shootdown:
+	@mkdir -p $(TARGETS_DIR)
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "shootdown_targets" { print $$2; exit }' $(TESTS_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/shootdown_targets.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) \
+	  +test=shootdown_targets +seed=$$seed $(call plusargs,shootdown_targets,$$seed) >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
+	  ! grep -q '^TARGET shootdown_cycles probe=[0-9]* scan=[0-9]* all=[0-9]*' $$log; then \
+	  echo "FAIL targets-shootdown (exit $$rc, see $$log)"; exit 1; \
 	fi
 
 # Synthesis

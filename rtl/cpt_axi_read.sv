@@ -67,6 +67,7 @@ module cpt_axi_read
   logic [NUM_AXI_IDS-1:0] owes_q;
 
   logic [NUM_AXI_IDS-1:0] id_free;
+  logic [NUM_AXI_IDS-1:0] ar_held_id;
   logic [AXI_ID_W-1:0] free_id;
   logic range_holds_id;
   logic ar_space;
@@ -109,7 +110,9 @@ module cpt_axi_read
   end
 
   // ID pool
-  assign id_free = ~owner_valid_q & ~owes_q;
+  // The ID of an address still held on AR is never free. After a core reset
+  // it has no owner yet, and it owes data only once ARREADY takes it.
+  assign id_free = ~owner_valid_q & ~owes_q & ~({NUM_AXI_IDS{ar_valid_q}} & ar_held_id);
   assign range_holds_id = |(owner_valid_q & owner_range_q);
 
   always_comb begin
@@ -154,6 +157,11 @@ module cpt_axi_read
 
   always_ff @(posedge ar_clk) begin
     ar_q <= ar_new;
+  end
+
+  always_comb begin
+    ar_held_id = '0;
+    ar_held_id[ar_q.id] = 1'b1;
   end
 
   assign axi_arvalid = ar_valid_q & link_up_q;

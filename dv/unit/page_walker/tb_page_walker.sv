@@ -217,6 +217,8 @@ module tb_page_walker;
   // AXI observation
   longint unsigned id_addr[NUM_AXI_IDS];
   bit id_orphan[NUM_AXI_IDS];
+  bit held_ar;
+  logic [AXI_ID_W-1:0] held_ar_id;
   longint unsigned leaf_beat_cycle = 0;
   longint unsigned watch_leaf_addr = 0;
   longint unsigned miss_on_read_addr = 0;
@@ -358,7 +360,14 @@ module tb_page_walker;
     end else begin
       // AXI observation
       if (axi_arvalid && axi_arready) begin
-        check(!id_orphan[axi_arid], $sformatf("ID %0d reused before its owed RLAST", axi_arid));
+        if (held_ar && axi_arid == held_ar_id) begin
+          // The address held through the core reset: its data is owed now
+          id_orphan[axi_arid] = 1;
+          held_ar = 0;
+        end else begin
+          check(!id_orphan[axi_arid], $sformatf("ID %0d reused before its owed RLAST", axi_arid));
+          check(!(held_ar && axi_arid == held_ar_id), "ID of the held address reused");
+        end
         id_addr[axi_arid] = longint'(axi_araddr);
       end
       if (axi_rvalid && axi_rready) begin
@@ -975,6 +984,10 @@ module tb_page_walker;
     for (int id = 0; id < NUM_AXI_IDS; id++) begin
       if (u_memory.pending[id]) id_orphan[id] = 1;
     end
+    if (axi_arvalid) begin
+      held_ar = 1;
+      held_ar_id = axi_arid;
+    end
     miss_queue.delete();
     fill_expect.delete();
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -1015,6 +1028,29 @@ module tb_page_walker;
       wait_quiet();
       do @(posedge clk); while (any_orphan());
     end
+    u_memory.ar_log.delete();
+  endtask
+
+  // Core reset while an address waits on AR: it stays valid, is taken after
+  // the reset, and its ID is not handed to a new walk before its data is in
+  task automatic test_core_reset_held_ar();
+    logic [PN_W-1:0] first = random_page(191);
+    logic [PN_W-1:0] after = random_page(192);
+    $display("test: core reset with an address held on AR");
+    memory_slow(10);
+    u_memory.ar_ready_percent = 0;
+    map_page(root_s, first[35:0], 0, make_pte(random_ppn(0), 8'hc3));
+    map_page(root_s, after[35:0], 0, make_pte(random_ppn(0), 8'hc7));
+    send(XLATE_S, first);
+    do @(posedge clk); while (!axi_arvalid);
+    idle_cycles(3);
+    core_reset();
+    check(held_ar, "an address was held on AR at the reset");
+    send(XLATE_S, after);
+    idle_cycles(6);
+    u_memory.ar_ready_percent = 100;
+    wait_quiet();
+    do @(posedge clk); while (any_orphan() || held_ar);
     u_memory.ar_log.delete();
   endtask
 
@@ -1287,10 +1323,10 @@ module tb_page_walker;
         pool.push_back('{xlate: XLATE_G, page: data_gpa});
         continue;
       end
-      // Clean pages take every pair of leaf levels whose sizes differ
+      // Clean pages take leaf levels of differing sizes, then equal sizes
       if (fault == 0) begin
         s1_level = (p / 8) % 4;
-        g_level  = 3 - s1_level;
+        g_level  = (p / 8 < 4) ? 3 - s1_level : s1_level;
       end
       if (fault inside {1, 2}) s1_level = rand_below(3);
       if (fault == 5) s1_level = rand_below(2);
@@ -1452,6 +1488,7 @@ module tb_page_walker;
     test_regimes();
     test_range_bursts();
     test_core_reset();
+    test_core_reset_held_ar();
     test_full_reset();
     test_random(600);
     test_nested_reads();

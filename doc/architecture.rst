@@ -347,6 +347,12 @@ covers pages 0x7f0000000 to 0x7f0ffffff. That is far over 16 pages, so the page
 TLB is scanned. Walks of that context with pages from 0x7f0000000 to
 0x7f7ffffff are marked, and the L1 invalidate carries the same widened span.
 
+The walk caches are flushed in the cycle after the bump, and a probe in that
+cycle does not hit what the flush removes. A walk that probes a cache in the
+bump cycle is already active then, so the bump marks it if the command covers
+it, and a walk that starts later probes no earlier than the flush. No answer
+can therefore come from a table pointer that the command removed.
+
 Walk-cache fills and range fills carry their start epoch like page-TLB fills,
 and a bump and a fill in the same cycle resolve in favor of the bump. At 16
 bits the epoch cannot wrap within a walk's bound, and an assertion checks

@@ -505,9 +505,9 @@ Completion and the ordering rule
 
 A command starts by holding the front end until the lookup pipeline is empty and no fill is being written, and then bumps the epoch. It is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before the bump has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. A response counts as produced before the bump when it is held in a response slot at the start of the bump cycle and not accepted in that cycle. The L1 invalidate is raised only after all of those have been accepted. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
 
-The L1 invalidate carries the command. For INV_RANGE and INV_ASID the span is widened to 512 GiB boundaries (first_page rounded down, last_page rounded up to a multiple of 2^27 pages), because an L1 can hold a 4 KiB or 1 GiB piece of a larger leaf that the command names elsewhere. An L1 drops every entry that the widened command covers: for G-stage commands, every entry with V=1 of the VMID.
+The L1 invalidate carries the command. For INV_RANGE and INV_ASID the span is widened to 512 GiB boundaries (first_page with its low 27 bits cleared, last_page with its low 27 bits set, so that a one-page command at page 0x8000000 covers pages 0x8000000 to 0xfffffff), because an L1 can hold a 4 KiB or 1 GiB piece of a larger leaf that the command names elsewhere. An L1 drops every entry that the widened command covers: for G-stage commands, every entry with V=1 of the VMID.
 
-Per-node figures: a node completes a command within 300 cycles of starting it, whatever walks are in flight. A command that finds the engine busy also waits for the one in progress.
+Per-node figures: a node completes a command within 300 cycles of starting it, whatever walks are in flight, provided that each L1 accepts every pending response and acknowledges the L1 invalidate within 16 cycles. A command that finds the engine busy also waits for the one in progress.
 
 Registers
 ---------
@@ -582,7 +582,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
      - STATUS
      - RO
      - 0
-     - [2:0] queue occupancy, [3] queue full, [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ
+     - [2:0] queue occupancy, [3] push refused (queue full or eight commands past COMPLETE_SEQ), [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ
    * - 0x03C
      - FAIL_ACK
      - WO
@@ -611,7 +611,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
 
 Writing CMD_OP pushes the staged command into a four-entry queue and gives it the next sequence number (SUBMIT_SEQ + 1, wrapping at 16 bits). The first page is the base address bits 47:12 for S and VS commands and bits 49:12 for INV_GPA. The last page is (base + length - 1) bits 49:12 for a nonzero length, saturating at the top of the address space, and equals the first page for a length of zero. INV_ASID, INV_VMID and INV_ALL ignore base and length.
 
-COMPLETE_SEQ advances in order. When a command returns while an older one of this node is still outstanding, the older one is retired as failed first. A command also fails when it has not returned within TIMEOUT cycles. A failed command sets FAILED_SEQ, STATUS bit 6 and IRQ_STATUS bit 1, and COMPLETE_SEQ stays below it until software writes FAIL_ACK. Software therefore never sees a lost command as done. Its late return is dropped by sequence number.
+COMPLETE_SEQ advances in order. When a command returns while an older one of this node is still outstanding, the older one is retired as failed first. A command also fails when it has not returned within TIMEOUT cycles. A failed command sets FAILED_SEQ, STATUS bit 6 and IRQ_STATUS bit 1, and COMPLETE_SEQ stays below it (at the failed number minus one) until software writes FAIL_ACK. Software therefore never sees a lost command as done. Its late return is dropped by sequence number. When several commands have failed, COMPLETE_SEQ stops below each of them in turn, and each FAIL_ACK releases one. At most eight commands can be past COMPLETE_SEQ, and STATUS bit 3 is set and a push is refused with PSLVERR while the queue is full or eight commands are past it. The first command pushed after reset gets sequence number 1. A FAIL_ACK with no failure pending does nothing. A read of CMD_OP or FAIL_ACK returns zero.
 
 Ring
 ----
@@ -659,7 +659,7 @@ At most four commands of one node are outstanding on the ring at a time, and fou
 
 A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
 
-After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since the reset. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
+After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since the reset. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
 
 The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
 

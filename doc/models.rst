@@ -294,9 +294,10 @@ Ring node:
 #. A return whose sequence number is outstanding retires every older
    outstanding command as failed first and then itself as successful. A return
    whose sequence number is not outstanding is dropped.
-#. COMPLETE_SEQ stops at a failed command, with the error bit set, until
-   software acknowledges the failure. While it is stopped it names the failed
-   command.
+#. COMPLETE_SEQ stops below a failed command, with the error bit set, until
+   software acknowledges the failure. The model keeps a flag per sequence
+   number, and the interface specification gives the register value: the
+   failed number minus one.
 #. A reset of the node ends a fence that is in the engine without a done
    pulse, along with every command it holds.
 #. Sustained traffic from other nodes can postpone a local command without

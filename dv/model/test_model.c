@@ -533,6 +533,76 @@ static void test_nested(void)
     cpt_model_mem_set_error(0x20b000 + 0x177 * 8, 0);
 }
 
+/* Fence and queue commands, their L1 form and what they cover */
+static void test_commands(void)
+{
+    uint64_t header;
+    uint64_t first;
+    uint64_t last;
+    uint64_t l1_first;
+    uint64_t l1_last;
+
+    /* SFENCE.VMA VA, ASID: one page of stage S */
+    cpt_model_fence_command(0, 0xffffffff80123456ULL, 0, 0x15, 0, 9, &header, &first, &last);
+    check_u64("sfence va asid", "header", header, (1ULL << 33) | (0x15ULL << 14) | 9);
+    check_u64("sfence va asid", "first", first, 0xffff80123ULL);
+    check_u64("sfence va asid", "last", last, 0xffff80123ULL);
+    cpt_model_l1_span(header, first, last, &l1_first, &l1_last);
+    check_u64("sfence va asid", "l1 first", l1_first, 0xff8000000ULL);
+    check_u64("sfence va asid", "l1 last", l1_last, 0xfffffffffULL);
+
+    /* HFENCE.GVMA x0, x0 and GPA, VMID */
+    cpt_model_fence_command(2, 0, 1, 0, 1, 9, &header, &first, &last);
+    check_u64("hfence.gvma x0 x0", "header", header, (4ULL << 33) | (1ULL << 30));
+    cpt_model_fence_command(2, 0x4000005ULL << 10, 0, 3, 0, 9, &header, &first, &last);
+    check_u64("hfence.gvma gpa vmid", "header", header, (3ULL << 33) | 3);
+    check_u64("hfence.gvma gpa vmid", "first", first, 0x4000005ULL);
+
+    /* Kernel flow: INV_RANGE asid=0x2a vmid=3 base=0x7f0000000000 len=64GiB stage=VS */
+    cpt_model_apb_command(0, 0x7f00, 0, 16, 0x2a, 3, 0x11, &header, &first, &last);
+    check_u64("apb inv_range", "header",
+              header, (1ULL << 33) | (1ULL << 32) | (0x2aULL << 14) | 3);
+    check_u64("apb inv_range", "first", first, 0x7f0000000ULL);
+    check_u64("apb inv_range", "last", last, 0x7f0ffffffULL);
+    check_u64("apb inv_range", "covers its own page", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_VSG, 0x2a, 3, 0, 0x7f0012345ULL, 0x7f0012345ULL), 1);
+    check_u64("apb inv_range", "misses a global page", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_VSG, 0x2a, 3, 1, 0x7f0012345ULL, 0x7f0012345ULL), 0);
+    check_u64("apb inv_range", "misses stage G", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_G, 0x2a, 3, 0, 0x7f0012345ULL, 0x7f0012345ULL), 0);
+
+    /* INV_GPA vmid=3 base=0x4000000000 len=1GiB covers every combined entry of VMID 3 */
+    cpt_model_apb_command(0, 0x40, 0x40000000u, 0, 0, 3, 3, &header, &first, &last);
+    check_u64("apb inv_gpa", "last", last, 0x403ffffULL);
+    check_u64("apb inv_gpa", "covers a G page", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_G, 0, 3, 0, 0x4000200ULL, 0x40003ffULL), 1);
+    check_u64("apb inv_gpa", "misses a G page outside", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_G, 0, 3, 0, 0x4040000ULL, 0x4040000ULL), 0);
+    check_u64("apb inv_gpa", "covers VS+G anywhere", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_VSG, 7, 3, 1, 5, 5), 1);
+
+    /* A length reaching past 2^50 saturates */
+    cpt_model_apb_command(0, 0x3ffff, 0, 0x7ffff, 0, 0, 1, &header, &first, &last);
+    check_u64("apb saturation", "last", last, (1ULL << 38) - 1);
+
+    /* Ordering rule: the old value is allowed until a covering command retires it */
+    cpt_model_reset();
+    cpt_model_mem_write(0x1000, 11);
+    cpt_model_update(0x1000, 22, CPT_STAGE_S, 5, 0, 0, 100, 100);
+    check_u64("history", "variants", (uint64_t)cpt_model_variants(), 1);
+    cpt_model_variant_apply(0);
+    check_u64("history", "old value", cpt_model_mem_read(0x1000), 11);
+    cpt_model_variant_restore();
+    check_u64("history", "new value", cpt_model_mem_read(0x1000), 22);
+    cpt_model_fence_command(0, 101ULL << 12, 0, 5, 0, 0, &header, &first, &last);
+    check_u64("history", "other page retires nothing",
+              (uint64_t)cpt_model_retire(header, first, last, cpt_model_update_serial()), 0);
+    cpt_model_fence_command(0, 100ULL << 12, 0, 5, 0, 0, &header, &first, &last);
+    check_u64("history", "covering fence retires",
+              (uint64_t)cpt_model_retire(header, first, last, cpt_model_update_serial()), 1);
+    check_u64("history", "no variant left", (uint64_t)cpt_model_variants(), 0);
+}
+
 int main(void)
 {
     test_memory();
@@ -541,6 +611,7 @@ int main(void)
     test_sv48();
     test_g_only();
     test_nested();
+    test_commands();
 
     printf("%d checks, %d failures\n", checks, failures);
     return failures ? 1 : 0;

@@ -2,10 +2,11 @@
 //
 // A small fully associative cache of page-walk steps, kept in flops. An entry
 // holds a context index, a level and the page-number bits from 9*level upward,
-// with the payload the walker stored for that step, and a lookup returns the
-// deepest matching level one cycle later. A fill overwrites the entry with the same context, level and
-// prefix, otherwise it takes a free entry or the tree-PLRU victim. Shootdowns
-// and context evictions clear entries by context index in one cycle.
+// with the payload the walker stored for that step. A lookup returns the
+// deepest matching level one cycle later, and among matches at that level the
+// lowest index, because a fill takes a free entry or the tree-PLRU victim
+// without looking for a copy of its step. Shootdowns and context evictions
+// clear entries by context index in one cycle.
 
 module cpt_walk_cache
   import cpt_pkg::*;
@@ -136,60 +137,56 @@ module cpt_walk_cache
   assign clear_hit = inv_hit | evict_hit;
 
   // Lookup compare. Entries cleared in this cycle are left out, so the walker
-  // never starts from a step that a shootdown in the same cycle removed.
+  // never starts from a step that a shootdown in the same cycle removed. The
+  // lookup strobe gates only the hit, because the pick register loads on a
+  // lookup alone.
   logic [ENTRIES-1:0] lookup_match;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = walker_wc_lookup_valid && valid_q[i] && !clear_hit[i] &&
-          (entry[i].ctx == walker_wc_lookup_ctx) &&
+      lookup_match[i] = valid_q[i] && !clear_hit[i] && (entry[i].ctx == walker_wc_lookup_ctx) &&
           prefix_equal(entry[i].page, walker_wc_lookup_page, entry[i].level);
     end
   end
 
-  // Deepest level
-  logic      [ LEVELS-1:0] level_any;
-  logic      [ LEVELS-1:0] level_deepest;
+  // Pick order. Entry j is ahead of entry i when its level is deeper, or the
+  // same with a lower index. The order depends on stored levels only, so it
+  // settles while the compares run and the pick after them is one AND-OR.
+  logic [ENTRIES-1:0][ENTRIES-1:0] pick_ahead;
+
+  always_comb begin
+    pick_ahead = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = 0; j < i; j++) begin
+        pick_ahead[i][j] = entry[j].level <= entry[i].level;
+        pick_ahead[j][i] = !pick_ahead[i][j];
+      end
+    end
+  end
+
+  // Pick
   logic      [ENTRIES-1:0] lookup_select;
   logic                    lookup_hit;
   hit_pick_t               lookup_pick;
 
   always_comb begin
-    level_any = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      level_any[entry[i].level] = level_any[entry[i].level] | lookup_match[i];
+      lookup_select[i] = lookup_match[i] && ((lookup_match & pick_ahead[i]) == '0);
     end
   end
 
-  always_comb begin
-    logic deeper_found;
-    deeper_found = 1'b0;
-    for (int l = 0; l < LEVELS; l++) begin
-      level_deepest[l] = level_any[l] && !deeper_found;
-      deeper_found = deeper_found | level_any[l];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      lookup_select[i] = lookup_match[i] && level_deepest[entry[i].level];
-    end
-  end
-
-  // One entry per level can match, so the select is one-hot
   always_comb begin
     lookup_pick = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       lookup_pick.data = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
     end
-    lookup_pick.index = encode(lookup_select);
-    lookup_pick.level = '0;
-    for (int l = 0; l < LEVELS; l++) begin
-      lookup_pick.level = lookup_pick.level | (LEVEL_W'(l) & {LEVEL_W{level_deepest[l]}});
+    for (int i = 0; i < ENTRIES; i++) begin
+      lookup_pick.level = lookup_pick.level | (entry[i].level & {LEVEL_W{lookup_select[i]}});
     end
+    lookup_pick.index = encode(lookup_select);
   end
 
-  assign lookup_hit = |lookup_match;
+  assign lookup_hit = walker_wc_lookup_valid && (lookup_match != '0);
 
   // Result register
   logic      hit_q;
@@ -219,10 +216,11 @@ module cpt_walk_cache
   assign wc_walker_hit_data  = hit_pick_q.data;
 
   // Fill placement. A fill for a context that is being invalidated is dropped,
-  // because its walk may have read tables that the shootdown covers.
+  // because its walk may have read tables that the shootdown covers. A step
+  // that is already cached is written again to another entry, and lookups then
+  // take the copy with the lower index.
   logic               fill_drop;
   logic               fill_accept;
-  logic [ENTRIES-1:0] fill_same;
   logic [ENTRIES-1:0] fill_target;
   logic [INDEX_W-1:0] fill_index;
   logic [INDEX_W-1:0] plru_victim;
@@ -231,20 +229,10 @@ module cpt_walk_cache
   assign fill_accept = walker_wc_fill_valid && !fill_drop;
 
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      fill_same[i] = valid_q[i] && (entry[i].ctx == walker_wc_fill_ctx) &&
-          (entry[i].level == walker_wc_fill_level) &&
-          prefix_equal(entry[i].page, walker_wc_fill_page, walker_wc_fill_level);
-    end
-  end
-
-  always_comb begin
-    if (|fill_same) begin
-      fill_target = fill_same;
-    end else if (!(&valid_q)) begin
-      fill_target = lowest_one(~valid_q);
-    end else begin
+    if (&valid_q) begin
       fill_target = ENTRIES'(1) << plru_victim;
+    end else begin
+      fill_target = lowest_one(~valid_q);
     end
   end
 

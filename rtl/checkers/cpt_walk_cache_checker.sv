@@ -20,10 +20,8 @@ module cpt_walk_cache_checker
     input logic [LEVEL_W-1:0] wc_walker_hit_level,
     input logic [ DATA_W-1:0] wc_walker_hit_data,
 
-    input logic               walker_wc_fill_valid,
-    input logic [  CTX_W-1:0] walker_wc_fill_ctx,
-    input logic [LEVEL_W-1:0] walker_wc_fill_level,
-    input logic [   PN_W-1:0] walker_wc_fill_page,
+    input logic             walker_wc_fill_valid,
+    input logic [CTX_W-1:0] walker_wc_fill_ctx,
 
     input logic               sd_wc_inv_valid,
     input logic [NUM_CTX-1:0] sd_wc_inv_ctx,
@@ -33,6 +31,7 @@ module cpt_walk_cache_checker
 
     input logic [ENTRIES-1:0] valid_q,
     input logic [ENTRIES-1:0] fill_set,
+    input logic [ENTRIES-1:0] lookup_select,
     input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PN_W+DATA_W-1:0] entry
 );
 
@@ -58,36 +57,37 @@ module cpt_walk_cache_checker
     return 1'b1;
   endfunction
 
-  function automatic logic same_step(input int unsigned first, input int unsigned second);
-    return (stored[first].ctx == stored[second].ctx) &&
-        (stored[first].level == stored[second].level) &&
-        same_prefix(stored[first].page, stored[second].page, stored[first].level);
-  endfunction
-
-  // Expected lookup result: the deepest valid match among the entries that
-  // this cycle's clears leave in place
+  // Expected pick among the entries that this cycle's clears leave in place:
+  // the deepest level that matches, and at that level the lowest index
   logic               expect_hit;
+  logic [ENTRIES-1:0] expect_select;
   logic [LEVEL_W-1:0] expect_level;
   logic [ DATA_W-1:0] expect_data;
 
   always_comb begin
-    expect_hit   = 1'b0;
-    expect_level = '0;
-    expect_data  = '0;
+    logic [ENTRIES-1:0] in_place;
     for (int i = 0; i < ENTRIES; i++) begin
       logic cleared;
-      logic in_place;
       cleared = (sd_wc_inv_valid && sd_wc_inv_ctx[stored[i].ctx]) ||
           (ctx_evict_valid && (stored[i].ctx == ctx_evict_idx));
-      in_place = walker_wc_lookup_valid && valid_q[i] && !cleared &&
-          (stored[i].ctx == walker_wc_lookup_ctx) &&
+      in_place[i] = valid_q[i] && !cleared && (stored[i].ctx == walker_wc_lookup_ctx) &&
           same_prefix(stored[i].page, walker_wc_lookup_page, stored[i].level);
-      if (in_place && (!expect_hit || (stored[i].level < expect_level))) begin
-        expect_hit   = 1'b1;
-        expect_level = stored[i].level;
-        expect_data  = stored[i].data;
+    end
+    expect_hit    = 1'b0;
+    expect_select = '0;
+    expect_level  = '0;
+    expect_data   = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (!expect_hit && in_place[i] && (stored[i].level == LEVEL_W'(level))) begin
+          expect_hit       = 1'b1;
+          expect_select[i] = 1'b1;
+          expect_level     = stored[i].level;
+          expect_data      = stored[i].data;
+        end
       end
     end
+    expect_hit = expect_hit && walker_wc_lookup_valid;
   end
 
   // Contexts invalidated and lookup expected in the last cycle
@@ -119,9 +119,14 @@ module cpt_walk_cache_checker
                          (wc_walker_hit_data == expect_data_q)));
 
   // Lookup result
-  a_hit_deepest :
+  a_hit_picked :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> result_expected)
-  else $fatal(1, "hit is not the deepest match");
+  else $fatal(1, "hit differs from the picked entry");
+
+  a_pick_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_wc_lookup_valid |-> lookup_select == expect_select)
+  else $fatal(1, "pick is not the deepest level at its lowest index");
 
   a_hit_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) wc_walker_hit |-> lookup_valid_q)
@@ -141,31 +146,15 @@ module cpt_walk_cache_checker
       (fill_set != '0) == (walker_wc_fill_valid && !fill_drop))
   else $fatal(1, "fill written or dropped wrongly");
 
-  // A valid entry is replaced only when it holds the same step or none is free
-  logic [ENTRIES-1:0] fill_same;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      fill_same[i] = valid_q[i] && (stored[i].ctx == walker_wc_fill_ctx) &&
-          (stored[i].level == walker_wc_fill_level) &&
-          same_prefix(stored[i].page, walker_wc_fill_page, walker_wc_fill_level);
-    end
-  end
-
+  // A valid entry is replaced only when none is free
   a_fill_free_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fill_set & valid_q) != '0 |-> (&valid_q) || ((fill_set & fill_same) != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_set & valid_q) != '0 |-> &valid_q)
   else $fatal(1, "valid entry replaced while one is free");
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_fill_valid :
     assert property (@(posedge clk) disable iff (!rst_n) fill_set[i] |=> valid_q[i])
     else $fatal(1, "filled entry not valid");
-
-    a_fill_overwrites :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (fill_set != '0) && fill_same[i] |-> fill_set[i])
-    else $fatal(1, "fill misses the entry holding its step");
 
     // Invalidated contexts leave nothing behind
     a_inv_cleared :
@@ -177,17 +166,6 @@ module cpt_walk_cache_checker
         ctx_evict_valid && valid_q[i] && (stored[i].ctx == ctx_evict_idx) && !fill_set[i]
         |=> !valid_q[i])
     else $fatal(1, "evicted context still cached");
-
-    // No two valid entries hold the same step
-    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
-      logic duplicate;
-
-      assign duplicate = valid_q[i] && valid_q[j] && same_step(i, j);
-
-      a_unique :
-      assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
-      else $fatal(1, "two entries hold one step");
-    end
   end
 
 endmodule

@@ -128,7 +128,8 @@ module tb_walk_cache;
   // Events that the random phase must reach
   int unsigned                count_hit             [ LEVELS];
   int unsigned                count_multi_level;
-  int unsigned                count_overwrite;
+  int unsigned                count_duplicate;
+  int unsigned                count_tie;
   int unsigned                count_replace;
   int unsigned                count_inv_clear;
   int unsigned                count_evict_clear;
@@ -168,17 +169,8 @@ module tb_walk_cache;
     return prefix;
   endfunction
 
-  // Entry that the next fill of this step takes
-  function automatic int unsigned model_slot(
-      input logic [CTX_W-1:0] ctx, input logic [LEVEL_W-1:0] level, input logic [PN_W-1:0] page);
-    for (int i = 0; i < ENTRIES; i++) begin
-      if (model_entry[i].valid && model_entry[i].ctx == ctx && model_entry[i].level == level &&
-          model_prefix_match(
-              model_entry[i].page, page, level
-          )) begin
-        return i;
-      end
-    end
+  // Entry that the next fill takes: the lowest free one, else the victim
+  function automatic int unsigned model_slot();
     for (int i = 0; i < ENTRIES; i++) begin
       if (!model_entry[i].valid) return i;
     end
@@ -192,6 +184,11 @@ module tb_walk_cache;
     return (stored >> shift) == (page >> shift);
   endfunction
 
+  function automatic logic model_holds_fill(input int unsigned i);
+    return model_entry[i].ctx == walker_wc_fill_ctx && model_entry[i].level == walker_wc_fill_level &&
+        model_prefix_match(model_entry[i].page, walker_wc_fill_page, walker_wc_fill_level);
+  endfunction
+
   function automatic logic model_cleared(input int unsigned i);
     return (sd_wc_inv_valid && sd_wc_inv_ctx[model_entry[i].ctx]) ||
         (ctx_evict_valid && (model_entry[i].ctx == ctx_evict_idx));
@@ -202,10 +199,11 @@ module tb_walk_cache;
     logic                      next_hit;
     int unsigned               next_index;
     int unsigned               levels_matched;
+    int unsigned               ties;
     int unsigned               slot;
     logic                      fill_accept;
     logic                      hidden;
-    logic                      overwrite;
+    logic                      duplicate;
     logic        [LEVEL_W-1:0] next_level;
     data_t                     next_data;
     logic        [ LEVELS-1:0] level_seen;
@@ -237,24 +235,31 @@ module tb_walk_cache;
       end
     end
 
-    // Lookup on the state before this edge
+    // Lookup on the state before this edge. The deepest level wins, and
+    // among copies of a step at that level the lowest index.
     next_hit = 1'b0;
     next_index = 0;
     level_seen = '0;
     hidden = 1'b0;
+    ties = 0;
     if (walker_wc_lookup_valid) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        if (model_entry[i].valid && model_entry[i].ctx == walker_wc_lookup_ctx &&
-            model_prefix_match(
-                model_entry[i].page, walker_wc_lookup_page, model_entry[i].level
-            )) begin
-          if (model_cleared(i)) begin
-            hidden = 1'b1;
-          end else begin
-            level_seen[model_entry[i].level] = 1'b1;
-            if (!next_hit || model_entry[i].level < model_entry[next_index].level) begin
-              next_hit   = 1'b1;
-              next_index = i;
+      for (int level = 0; level < LEVELS; level++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (model_entry[i].valid && model_entry[i].level == LEVEL_W'(level) &&
+              model_entry[i].ctx == walker_wc_lookup_ctx &&
+              model_prefix_match(
+                  model_entry[i].page, walker_wc_lookup_page, model_entry[i].level
+              )) begin
+            if (model_cleared(i)) begin
+              hidden = 1'b1;
+            end else begin
+              level_seen[level] = 1'b1;
+              if (!next_hit) begin
+                next_hit   = 1'b1;
+                next_index = i;
+              end else if (model_entry[next_index].level == LEVEL_W'(level)) begin
+                ties++;
+              end
             end
           end
         end
@@ -266,23 +271,26 @@ module tb_walk_cache;
         count_hit[next_level]++;
       end
       if (levels_matched > 1) count_multi_level++;
+      if (ties > 0) count_tie++;
       if (hidden) count_hidden_by_clear++;
     end
 
     // Replacement: the registered hit, then the fill
     fill_accept = walker_wc_fill_valid && !(sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx]);
-    slot = model_slot(walker_wc_fill_ctx, walker_wc_fill_level, walker_wc_fill_page);
+    slot = model_slot();
     if (walker_wc_fill_valid && !fill_accept) count_fill_dropped++;
     if (model_hit_q) model_touch(model_index_q);
     if (fill_accept) model_touch(slot);
 
     // Clears by context, then the fill, which wins over an eviction
-    overwrite = fill_accept && model_entry[slot].valid &&
-        model_entry[slot].ctx == walker_wc_fill_ctx &&
-        model_entry[slot].level == walker_wc_fill_level &&
-        model_prefix_match(model_entry[slot].page, walker_wc_fill_page, walker_wc_fill_level);
-    if (overwrite) count_overwrite++;
-    else if (fill_accept && model_entry[slot].valid) count_replace++;
+    duplicate = 1'b0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      if (fill_accept && i != slot && model_entry[i].valid && !model_cleared(i)) begin
+        duplicate = duplicate | model_holds_fill(i);
+      end
+    end
+    if (duplicate) count_duplicate++;
+    if (fill_accept && model_entry[slot].valid) count_replace++;
     for (int i = 0; i < ENTRIES; i++) begin
       if (model_entry[i].valid && model_cleared(i)) begin
         if (sd_wc_inv_valid && sd_wc_inv_ctx[model_entry[i].ctx]) count_inv_clear++;
@@ -471,31 +479,48 @@ module tb_walk_cache;
     end
   endtask
 
-  task automatic test_overwrite();
+  // A second copy of a step takes its own entry, and the lookup picks the
+  // copy with the lower index whatever the order of the fills
+  task automatic test_duplicate();
+    int unsigned victim;
+    data_t       expected;
     flush();
+    fill(3'd2, 2'd0, PAGE_A, make_data(49));
     fill(3'd1, 2'd2, PAGE_A, make_data(50));
+    ctx_evict_valid = 1'b1;
+    ctx_evict_idx   = 3'd2;
+    tick();
     fill(3'd1, 2'd2, PAGE_A ^ 38'h3_ffff, make_data(51));
-    expect_valid(16'h0001, "same step overwritten");
-    expect_lookup(3'd1, PAGE_A, 1'b1, 2'd2, make_data(51), "overwritten data");
-    check(dut_g.entry[0].page === (PAGE_A ^ 38'h3_ffff), "overwrite stores the new page");
+    expect_valid(16'h0003, "copy in the freed entry");
+    check(dut_g.entry[0].page === (PAGE_A ^ 38'h3_ffff), "copy stores its own page");
+    expect_lookup(3'd1, PAGE_A, 1'b1, 2'd2, make_data(51), "newer copy at the lower index");
+
+    // A deeper level still wins over the copies
     fill(3'd1, 2'd1, PAGE_A, make_data(52));
+    expect_lookup(3'd1, PAGE_A, 1'b1, 2'd1, make_data(52), "level 1 over two copies");
+    expect_lookup(3'd1, flip(PAGE_A, 12), 1'b1, 2'd2, make_data(51), "copies when level 1 misses");
+
+    // Other level, context and prefix are kept apart
     fill(3'd2, 2'd2, PAGE_A, make_data(53));
     fill(3'd1, 2'd2, flip(PAGE_A, 18), make_data(54));
-    expect_valid(16'h000f, "other level, context and prefix");
+    expect_valid(16'h001f, "other level, context and prefix");
     expect_lookup(3'd2, PAGE_A, 1'b1, 2'd2, make_data(53), "other context kept apart");
+    expect_lookup(3'd1, flip(PAGE_A, 18), 1'b1, 2'd2, make_data(54), "other prefix kept apart");
 
-    // With every entry valid, a fill of a cached step still lands on it
-    for (int i = 4; i < ENTRIES; i++) begin
+    // In a full cache a copy replaces the victim like any other fill
+    for (int i = 5; i < ENTRIES; i++) begin
       fill(3'd5, 2'd0, PN_W'(i), make_data(60 + i));
     end
     expect_valid('1, "full");
-    fill(3'd1, 2'd1, PAGE_A ^ 38'h1ff, make_data(55));
+    victim   = model_plru_victim();
+    expected = make_data(55);
+    fill(3'd1, 2'd2, PAGE_A ^ 38'h1ff, expected);
     expect_valid('1, "still full");
-    for (int i = 4; i < ENTRIES; i++) begin
-      expect_lookup(3'd5, PN_W'(i), 1'b1, 2'd0, make_data(60 + i), "no entry replaced");
-    end
-    expect_lookup(3'd1, PAGE_A, 1'b1, 2'd1, make_data(55), "overwrite in a full cache");
-    check(dut_g.entry[1].data === make_data(55), "overwrite in entry 1");
+    check(
+        dut_s1.entry[victim].data === expected[PPN_W-1:0] && dut_g.entry[victim].data === expected,
+        $sformatf("copy written to victim %0d", victim));
+    if (victim != 0) expected = make_data(51);
+    expect_lookup(3'd1, flip(PAGE_A, 12), 1'b1, 2'd2, expected, "lowest copy in a full cache");
   endtask
 
   function automatic logic [PN_W-1:0] ladder_page(input int unsigned i);
@@ -570,12 +595,12 @@ module tb_walk_cache;
     expect_valid(16'h0001, "new step beside its eviction");
     expect_lookup(3'd6, PAGE_A, 1'b1, 2'd1, make_data(113), "fill beside its eviction");
 
-    // So does a step overwritten in that cycle
+    // So does a copy of a step written in that cycle, while the older copy goes
     ctx_evict_valid = 1'b1;
     ctx_evict_idx   = 3'd6;
     fill(3'd6, 2'd1, PAGE_A ^ 38'h55, make_data(114));
-    expect_valid(16'h0001, "overwrite beside its eviction");
-    expect_lookup(3'd6, PAGE_A, 1'b1, 2'd1, make_data(114), "overwrite beside its eviction");
+    expect_valid(16'h0002, "copy beside its eviction");
+    expect_lookup(3'd6, PAGE_A, 1'b1, 2'd1, make_data(114), "copy beside its eviction");
   endtask
 
   task automatic test_fill_and_invalidate();
@@ -594,11 +619,11 @@ module tb_walk_cache;
     fill(3'd3, 2'd0, PAGE_A, make_data(121));
     expect_valid(16'h0001, "fill beside another context's invalidation");
 
-    // An overwrite of an invalidated step removes both
+    // A copy of an invalidated step is dropped, and the step cleared
     sd_wc_inv_valid = 1'b1;
     sd_wc_inv_ctx   = 8'b0000_1000;
     fill(3'd3, 2'd0, PAGE_A, make_data(122));
-    expect_valid(16'h0000, "overwrite dropped");
+    expect_valid(16'h0000, "copy dropped");
 
     // A full cache of context 4 and a fill of context 2 that evicts into it
     for (int i = 0; i < ENTRIES; i++) begin
@@ -626,12 +651,14 @@ module tb_walk_cache;
     ctx_evict_idx   = 3'd6;
     expect_result(1'b0, 2'd0, '0, "lookup during its eviction");
 
-    // A lookup in the cycle its entry is overwritten returns the old data
+    // A lookup beside the fill of a copy returns the older entry, then and
+    // after
     fill(3'd6, 2'd0, PAGE_A, make_data(125));
     set_lookup(3'd6, PAGE_A);
     set_fill(3'd6, 2'd0, PAGE_A, make_data(126));
-    expect_result(1'b1, 2'd0, make_data(125), "lookup beside an overwrite");
-    expect_lookup(3'd6, PAGE_A, 1'b1, 2'd0, make_data(126), "lookup after the overwrite");
+    expect_result(1'b1, 2'd0, make_data(125), "lookup beside the fill of a copy");
+    expect_valid(16'h0003, "two copies");
+    expect_lookup(3'd6, PAGE_A, 1'b1, 2'd0, make_data(125), "lookup after the fill of a copy");
   endtask
 
   // Random traffic around a few base pages, so that every level hits
@@ -753,7 +780,7 @@ module tb_walk_cache;
 
     test_deepest_match();
     test_prefix_masking();
-    test_overwrite();
+    test_duplicate();
     test_plru_order();
     test_invalidate();
     test_evict();
@@ -766,8 +793,8 @@ module tb_walk_cache;
 
     $display("tb_walk_cache: hits at levels 0 to 3: %0d %0d %0d %0d, several levels matched %0d",
              count_hit[0], count_hit[1], count_hit[2], count_hit[3], count_multi_level);
-    $display("tb_walk_cache: overwrites %0d, replacements %0d, fills on a matched entry %0d",
-             count_overwrite, count_replace, count_fill_on_hit);
+    $display("tb_walk_cache: copies %0d, ties %0d, replacements %0d, fills on a matched entry %0d",
+             count_duplicate, count_tie, count_replace, count_fill_on_hit);
     $display(
         "tb_walk_cache: cleared by invalidation %0d, by eviction %0d, fills beside eviction %0d",
         count_inv_clear, count_evict_clear, count_evict_fill);
@@ -777,7 +804,8 @@ module tb_walk_cache;
       check(count_hit[level] > 500, $sformatf("random hits at level %0d reached", level));
     end
     check(count_multi_level > 500, "random lookups matching several levels reached");
-    check(count_overwrite > 100, "random overwrites reached");
+    check(count_duplicate > 100, "random copies of a cached step reached");
+    check(count_tie > 100, "random lookups matching copies reached");
     check(count_replace > 500, "random replacements reached");
     check(count_fill_on_hit > 20, "random fill of a matched entry reached");
     check(count_inv_clear > 200, "random invalidations reached");

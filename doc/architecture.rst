@@ -263,6 +263,10 @@ levels hit the G cache. ``make targets-nested`` measures 2.98 reads per walk
 with VS 4 KiB pages over G 2 MiB pages and 4.96 with VS 4 KiB over G 4 KiB,
 against the target of 8.
 
+A fill takes a free entry, or the PLRU victim, without looking for a copy of
+the same step, which saves a second set of comparators. When copies exist, a
+lookup takes the deepest level and then the lowest index among the matches.
+
 A walk probes a cache at its start and on each PTE return, waits one cycle for
 the registered result and applies a hit then. A cached G leaf is fed back
 through the step datapath as if it had been read. Each cache uses the current

@@ -18,6 +18,8 @@ UNIT_LIST := dv/unit/units.list
 TESTS_LIST := dv/tests.list
 KNOWN_LIST := dv/known_failures.list
 TOP_TB_LIST := dv/tb/tb.f
+RING_LIST := dv/ring16/tests.list
+RING_TB_LIST := dv/ring16/tb.f
 
 # Open lint tools
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
@@ -90,11 +92,19 @@ TOP_RUNS := $(if $(wildcard $(TESTS_LIST)),$(shell awk \
    $$1 ~ /^[A-Za-z0-9_-]+$$/ && $$2 ~ /^[0-9]+$$/ { print "top." $$1 "." $$2; next } \
    { print "bad." NR }' $(TESTS_LIST)),nolist)
 
+# The 16-node ring testbench has a list of its own: ring16.NAME.SEED, or ring16bad.N
+RING_RUNS := $(if $(wildcard $(RING_LIST)),$(shell awk \
+  '{ sub(/\#.*/, "") } NF == 0 { next } \
+   $$1 ~ /^[A-Za-z0-9_-]+$$/ && $$2 ~ /^[0-9]+$$/ { print "ring16." $$1 "." $$2; next } \
+   { print "ring16bad." NR }' $(RING_LIST)),ring16nolist)
+
 SIMULATORS := $(SIM_NAME) verilator
 
-RESULTS := $(foreach r,$(addprefix unit.,$(UNITS)) $(filter top.%,$(TOP_RUNS)), \
+RESULTS := $(foreach r,$(addprefix unit.,$(UNITS)) $(filter top.%,$(TOP_RUNS)) \
+  $(filter ring16.%,$(RING_RUNS)), \
   $(foreach s,$(SIMULATORS),$(TEST_DIR)/$(r).$(s).res)) \
-  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out top.%,$(TOP_RUNS))))
+  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out top.%,$(TOP_RUNS)))) \
+  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out ring16.%,$(RING_RUNS))))
 
 # The C model files named in the top-level file list are compiled as C and
 # linked into the Verilator build, which would otherwise compile them as C++
@@ -144,6 +154,20 @@ $(VL_DIR)/top.status: FORCE
 	  -Mdir $(VL_DIR)/top -o sim >$(VL_DIR)/top.log 2>&1; }; then echo "build failed, see $(VL_DIR)/top.log" >$@; \
 	else echo ok >$@; fi
 
+$(VL_DIR)/ring16.status: FORCE
+	@mkdir -p $(@D) $(VL_DIR)/ring16-model
+	@rm -f $(VL_DIR)/ring16-model/*.o
+	@if [ ! -f $(RING_TB_LIST) ]; then echo "missing $(RING_TB_LIST)" >$@; \
+	elif ! (for c in $$(grep -E '\.c[[:space:]]*$$' $(RING_TB_LIST)); do \
+	  cc $(MODEL_CFLAGS) -c -o $(VL_DIR)/ring16-model/$$(basename $$c .c).o $$c || exit 1; \
+	done) >$(VL_DIR)/ring16-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/ring16-model.log" >$@; \
+	elif ! { grep -vE $(C_FILE) $(RING_TB_LIST) >$(VL_DIR)/tb_ring16.f || true; \
+	  timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_ring16.f \
+	  $$(ls $(CURDIR)/$(VL_DIR)/ring16-model/*.o 2>/dev/null) \
+	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_ring16 \
+	  -Mdir $(VL_DIR)/ring16 -o sim >$(VL_DIR)/ring16.log 2>&1; }; then echo "build failed, see $(VL_DIR)/ring16.log" >$@; \
+	else echo ok >$@; fi
+
 # Unit testbenches
 $(TEST_DIR)/unit.%.$(SIM_NAME).res: FORCE
 	@if [ ! -f dv/unit/$*/tb.f ]; then \
@@ -187,6 +211,36 @@ $(TEST_DIR)/top.%.verilator.res: $(VL_DIR)/top.status
 	  $(call run_test,$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,\
 	    $(VL_DIR)/top/sim $(call VERILATOR_RUN_OPTS,$$seed) +test=$$name +seed=$$seed \
 	    $(call plusargs,$$name,$$seed)); \
+	fi
+
+# 16-node ring tests: the stem is NAME.SEED
+ring_plusargs = $$(awk -v n=$(1) -v s=$(2) '{ sub(/\#.*/, "") } $$1 == n && $$2 == s \
+  { for (i = 3; i <= NF; i++) printf " %s", $$i; exit }' $(RING_LIST))
+
+$(TEST_DIR)/ring16bad.%.res: FORCE
+	@$(call fail_test,$(RING_LIST):$*,-,-,$@,line is not NAME SEED [PLUSARGS])
+
+$(TEST_DIR)/ring16nolist.res: FORCE
+	@$(call fail_test,$(RING_LIST),-,-,$@,missing $(RING_LIST))
+
+$(TEST_DIR)/ring16.%.$(SIM_NAME).res: FORCE
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ ! -f $(RING_TB_LIST) ]; then \
+	  $(call fail_test,ring16:$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,missing $(RING_TB_LIST)); \
+	else \
+	  $(call run_test,ring16:$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,\
+	    $(call SIM,$(RING_TB_LIST),tb_ring16,$$seed) +test=$$name +seed=$$seed \
+	    $(call ring_plusargs,$$name,$$seed)); \
+	fi
+
+$(TEST_DIR)/ring16.%.verilator.res: $(VL_DIR)/ring16.status
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ "$$(cat $<)" != ok ]; then \
+	  $(call fail_test,ring16:$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,$$(cat $<)); \
+	else \
+	  $(call run_test,ring16:$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,\
+	    $(VL_DIR)/ring16/sim $(call VERILATOR_RUN_OPTS,$$seed) +test=$$name +seed=$$seed \
+	    $(call ring_plusargs,$$name,$$seed)); \
 	fi
 
 test-runs: $(RESULTS)

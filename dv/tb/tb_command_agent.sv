@@ -332,7 +332,9 @@ module tb_command_agent
                        bit rs2_zero, bit wait_done = 1);
     fence_req_t request;
     int unsigned waited = 0;
-    while (fence_busy || fence_valid) @(negedge clk);
+    // Inputs change only at a falling edge, as a flop's output would, so that
+    // the clock gates of the block see them in the low phase
+    do @(negedge clk); while (fence_busy || fence_valid);
     request.kind = kind;
     request.rs1 = rs1_zero ? 64'h0 : rs1;
     request.rs1_zero = rs1_zero;

@@ -6,13 +6,15 @@
 // the engine is busy only while nothing waits to be forwarded and the node
 // holds at most three commands. After reset the node purges the ring with a
 // numbered marker and starts none of its own commands until the last marker
-// it sent comes back.
+// it sent comes back. Marker numbers run on across core resets, so a marker
+// of an earlier incarnation can never end a later purge.
 
 module cpt_ring_node
   import cpt_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+    input logic link_rst_n,
 
     input logic [NODE_W-1:0] node_id,
 
@@ -50,6 +52,12 @@ module cpt_ring_node
   localparam int unsigned LIVE_W = $clog2(LIVE_MAX);
   localparam int unsigned COUNT_W = 3;
   localparam int unsigned TIME_W = 32;
+
+  // Marker resend interval while TIMEOUT is 0. It must stay above the slowest
+  // marker round trip, about 29,000 cycles with six commands of 300 cycles
+  // ahead of it at each of 16 nodes, or a purge behind a busy ring would
+  // never end.
+  localparam logic [TIME_W-1:0] MARKER_RESEND_CYCLES = 32'd65_536;
 
   typedef struct packed {
     logic [2:0]        op;
@@ -136,8 +144,11 @@ module cpt_ring_node
   // Purge marker
   logic                                            purging_q;
   marker_state_e                                   marker_state_q;
+  logic          [          SEQ_W-1:0]             marker_count_q;
   logic          [          SEQ_W-1:0]             marker_number_q;
+  logic                                            marker_sent;
   logic          [         TIME_W-1:0]             marker_stamp_q;
+  logic          [         TIME_W-1:0]             marker_interval;
   logic                                            marker_timeout;
 
   // Hold register
@@ -254,8 +265,10 @@ module cpt_ring_node
   assign ring_regs_retire_failed = timeout_retire || (return_distance != '0);
 
   // Hold register loading: own marker, then a local command, then the head of
-  // the receive buffer. A local command or marker needs a free place left in
-  // the receive buffer, which keeps the ring from filling.
+  // the receive buffer. A marker, first send or resend, starts under the same
+  // rule as a local command: hold register empty (no ring command in the
+  // engine, nothing to forward) and at most one command in the receive
+  // buffer, counting one still arriving. That keeps the ring from filling.
   always_comb begin
     load = LOAD_NONE;
     if (hold_state_q == HOLD_EMPTY) begin
@@ -280,7 +293,7 @@ module cpt_ring_node
     unique case (load)
       LOAD_MARKER: begin
         hold_d.header.initiator = node_id;
-        hold_d.header.seq = marker_number_q;
+        hold_d.header.seq = marker_count_q;
       end
       LOAD_LOCAL: begin
         hold_d.header.op = 3'(queue_head_cmd.op);
@@ -333,6 +346,8 @@ module cpt_ring_node
   assign ring_out_start = flit_count_q == 2'd0;
   assign flit_sent = ring_out_valid && ring_out_ready;
   assign last_flit = (hold_q.header.op == 3'd0) || (flit_count_q == 2'd2);
+  assign marker_sent = flit_sent && (hold_q.header.op == 3'd0) &&
+      (hold_q.header.initiator == node_id);
 
   always_comb begin
     unique case (flit_count_q)
@@ -392,9 +407,11 @@ module cpt_ring_node
     end
   end
 
-  // Purge
-  assign marker_timeout = (marker_state_q == MARKER_OUT) && timeout_enabled &&
-      ((now_q - marker_stamp_q) >= regs_ring_timeout);
+  // Purge. A lost marker is sent again even with TIMEOUT at its reset value
+  // of 0, or the purge and every queued command would wait for good.
+  assign marker_interval = timeout_enabled ? regs_ring_timeout : MARKER_RESEND_CYCLES;
+  assign marker_timeout = (marker_state_q == MARKER_OUT) &&
+      ((now_q - marker_stamp_q) >= marker_interval);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,12 +424,32 @@ module cpt_ring_node
         purging_q      <= 1'b0;
         marker_state_q <= MARKER_IDLE;
       end else if (load == LOAD_MARKER) begin
-        marker_state_q <= MARKER_OUT;
-        marker_stamp_q <= now_q;
+        marker_state_q  <= MARKER_OUT;
+        marker_number_q <= marker_count_q;
+        marker_stamp_q  <= now_q;
       end else if (marker_timeout) begin
-        marker_state_q  <= MARKER_SEND;
-        marker_number_q <= marker_number_q + 1'b1;
+        marker_state_q <= MARKER_SEND;
       end
+    end
+  end
+
+  // Marker count, cleared only with the link. It counts markers that left on
+  // the link, so a marker lost in the hold register by a core reset uses no
+  // number. Every marker on the ring then carries a number of its own, the
+  // purge ends only on the marker of the current incarnation, and every
+  // older marker and command of the node is ahead of that one on the ring.
+  //
+  // SUBMIT_SEQ restarts at every core reset and needs no such treatment. A
+  // node drops its own returns while it purges, and the ring is first-in
+  // first-out for the commands of one initiator, so by the time the last
+  // marker returns every command of an earlier incarnation has come back or
+  // been lost with a reset node. No such command is left to alias a new
+  // sequence number.
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      marker_count_q <= '0;
+    end else if (marker_sent) begin
+      marker_count_q <= marker_count_q + 1'b1;
     end
   end
 

@@ -433,6 +433,7 @@ module cpt_top
   cpt_ring_node u_ring_node (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
+      .link_rst_n             (link_rst_n),
       .node_id                (node_id),
       .ring_in_valid          (ring_in_valid),
       .ring_in_ready          (ring_in_ready),

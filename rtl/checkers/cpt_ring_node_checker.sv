@@ -9,6 +9,9 @@ module cpt_ring_node_checker
 (
     input logic clk,
     input logic rst_n,
+    input logic link_rst_n,
+
+    input logic [NODE_W-1:0] node_id,
 
     input logic              ring_in_ready,
     input logic              ring_out_valid,
@@ -37,8 +40,11 @@ module cpt_ring_node_checker
 );
 
   localparam logic [1:0] HOLD_EMPTY = 2'd0;
+  localparam logic [1:0] LOAD_MARKER = 2'd1;
   localparam logic [1:0] LOAD_LOCAL = 2'd2;
   localparam int unsigned OP_LSB = 61;
+  localparam int unsigned INITIATOR_LSB = 54;
+  localparam int unsigned SEQ_LSB = 38;
 
   logic             engine_busy_q;
   logic             applied_q;
@@ -46,8 +52,15 @@ module cpt_ring_node_checker
   logic             retired_once_q;
   logic [SEQ_W-1:0] last_retired_q;
   logic             flit_sent;
+  logic             own_marker_sent;
+  logic [SEQ_W-1:0] own_marker_seq;
+  logic             marker_seen_q;
+  logic [SEQ_W-1:0] marker_sent_q;
 
   assign flit_sent = ring_out_valid && ring_out_ready;
+  assign own_marker_sent = flit_sent && ring_out_start && (ring_out_flit[OP_LSB+:3] == 3'd0) &&
+      (ring_out_flit[INITIATOR_LSB+:NODE_W] == node_id);
+  assign own_marker_seq = ring_out_flit[SEQ_LSB+:SEQ_W];
 
   // Checker state: engine occupancy, frame position and the last retirement
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,6 +86,17 @@ module cpt_ring_node_checker
         retired_once_q <= 1'b1;
         last_retired_q <= ring_regs_retire_seq;
       end
+    end
+  end
+
+  // Last own marker since the link reset, kept through core resets
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      marker_seen_q <= 1'b0;
+      marker_sent_q <= '0;
+    end else if (own_marker_sent) begin
+      marker_seen_q <= 1'b1;
+      marker_sent_q <= own_marker_seq;
     end
   end
 
@@ -136,6 +160,16 @@ module cpt_ring_node_checker
   a_no_start_while_purging :
   assert property (@(posedge clk) disable iff (!rst_n) load == LOAD_LOCAL |-> !purging);
 
+  // Own markers: numbered from 0 at the link reset, one up per marker, and
+  // started under the local command rule
+  a_marker_numbers_run_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      own_marker_sent |-> own_marker_seq == (marker_seen_q ? marker_sent_q + 1'b1 : '0));
+
+  a_marker_start_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load == LOAD_MARKER |-> hold_state == HOLD_EMPTY && rx_held <= 2'd1);
+
   a_push_seq_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_ring_push_valid && retired_once_q && (sent_count + queue_count == 3'd0)
@@ -146,6 +180,8 @@ endmodule
 bind cpt_ring_node cpt_ring_node_checker u_ring_node_checker (
     .clk                   (clk),
     .rst_n                 (rst_n),
+    .link_rst_n            (link_rst_n),
+    .node_id               (node_id),
     .ring_in_ready         (ring_in_ready),
     .ring_out_valid        (ring_out_valid),
     .ring_out_ready        (ring_out_ready),

@@ -7,6 +7,8 @@ module tb_ring;
   localparam int unsigned CYCLE_LIMIT = 400_000;
   localparam int unsigned WAIT_LIMIT = 60_000;
   localparam int unsigned OP_LSB = 61;
+  localparam int unsigned MARKER_RESEND_CYCLES = 65536;
+  localparam int unsigned SEQ_MOD = 65536;
 
   // Register offsets, as in the register map
   localparam logic [11:0] REG_CMD_BASE_LO = 12'h010;
@@ -31,6 +33,7 @@ module tb_ring;
 
   logic                          clk;
   logic        [NODES-1:0]       rst_n;
+  logic        [NODES-1:0]       link_rst_n;
 
   // APB, one master per node
   logic        [NODES-1:0]       psel;
@@ -109,6 +112,7 @@ module tb_ring;
     cpt_ring_node u_node (
         .clk                    (clk),
         .rst_n                  (rst_n[n]),
+        .link_rst_n             (link_rst_n[n]),
         .node_id                (NODE_W'(n)),
         .ring_in_valid          (in_valid[n]),
         .ring_in_ready          (in_ready[n]),
@@ -245,6 +249,8 @@ module tb_ring;
   int unsigned             reset_cycle     [NODES];
   int unsigned             serial          [NODES];
   int unsigned             markers_sent    [NODES]        [    $];
+  int unsigned             marker_cycles   [NODES]        [    $];
+  int unsigned             marker_next     [NODES];
   int unsigned             markers_returned[NODES]        [    $];
   int unsigned             own_returns     [NODES];
   int unsigned             refusals;
@@ -301,6 +307,14 @@ module tb_ring;
       if (out_valid[n] && out_ready[n] && out_start[n] && out_flit[n][OP_LSB+:3] == 3'd0 &&
           out_flit[n][57:54] == 4'(n)) begin
         markers_sent[n].push_back(int'(out_flit[n][53:38]));
+        marker_cycles[n].push_back(cycle_count);
+        check(int'(out_flit[n][53:38]) == marker_next[n], $sformatf(
+              "node %0d sent marker %0d, expected %0d since the link reset",
+              n,
+              out_flit[n][53:38],
+              marker_next[n]
+              ));
+        marker_next[n] = (marker_next[n] + 1) % SEQ_MOD;
       end
 
       // Own headers coming back
@@ -432,6 +446,7 @@ module tb_ring;
     reset_cycle[n] = cycle_count;
     by_seq[n].delete();
     markers_sent[n].delete();
+    marker_cycles[n].delete();
     markers_returned[n].delete();
     repeat (cycles) @(negedge clk);
     rst_n[n] = 1'b1;
@@ -441,26 +456,38 @@ module tb_ring;
   task automatic new_ring(input int unsigned size);
     @(negedge clk);
     rst_n = '0;
+    link_rst_n = '0;
     ring_size = size;
     stall = '0;
     for (int n = 0; n < NODES; n++) begin
       reset_cycle[n] = cycle_count;
       by_seq[n].delete();
       markers_sent[n].delete();
+      marker_cycles[n].delete();
+      marker_next[n] = 0;
       markers_returned[n].delete();
       latency_min[n] = 1;
       latency_max[n] = 20;
       for (int m = 0; m < NODES; m++) last_applied[n][m] = 0;
     end
     repeat (3) @(negedge clk);
-    for (int n = 0; n < int'(size); n++) rst_n[n] = 1'b1;
+    for (int n = 0; n < int'(size); n++) begin
+      rst_n[n] = 1'b1;
+      link_rst_n[n] = 1'b1;
+    end
     for (int n = 0; n < int'(size); n++) wait_purge_done(n);
   endtask
 
   int unsigned seed;
+  string only;
+
+  function automatic logic selected(input string name);
+    return only == "" || only == name;
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", only)) only = "";
     void'($urandom(seed));
     $display("tb_ring: seed %0d", seed);
     psel = '0;
@@ -474,21 +501,28 @@ module tb_ring;
     for (int n = 0; n < NODES; n++) begin
       serial[n] = 0;
       fences_done[n] = 0;
+      marker_next[n] = 0;
     end
     rst_n = '1;
+    link_rst_n = '1;
     #1 rst_n = '0;
+    link_rst_n = '0;
 
-    test_single();
-    test_crossing();
-    test_saturation();
-    test_stale_marker();
-    test_injection_starvation();
-    test_fence_held_downstream();
-    test_reset_mid_command();
-    test_reset_mid_flit();
-    test_skip_lost();
-    test_timeouts();
-    test_random();
+    // +test=NAME runs one test alone
+    if (selected("single")) test_single();
+    if (selected("crossing")) test_crossing();
+    if (selected("saturation")) test_saturation();
+    if (selected("stale_marker")) test_stale_marker();
+    if (selected("injection_starvation")) test_injection_starvation();
+    if (selected("fence_held_downstream")) test_fence_held_downstream();
+    if (selected("reset_mid_command")) test_reset_mid_command();
+    if (selected("reset_mid_flit")) test_reset_mid_flit();
+    if (selected("skip_lost")) test_skip_lost();
+    if (selected("timeouts")) test_timeouts();
+    if (selected("three_resets")) test_three_resets();
+    if (selected("lost_marker")) test_lost_marker();
+    if (selected("random")) test_random();
+    check(check_count > 0, $sformatf("no test is named %s", only));
 
     $display("tb_ring: %0d checks in %0d cycles", check_count, cycle_count);
     $display("TEST PASSED");
@@ -577,7 +611,8 @@ module tb_ring;
     reset_node(0, 3);
     write_reg(0, REG_TIMEOUT, 60);
     while (markers_sent[0].size() < 2) @(posedge clk);
-    check(markers_sent[0][0] == 0 && markers_sent[0][1] == 1, "marker numbers 0 then 1");
+    check(markers_sent[0][1] == (markers_sent[0][0] + 1) % SEQ_MOD,
+          "marker numbers not consecutive");
     write_reg(0, REG_TIMEOUT, 0);
     push(0, OP_INV_ASID, first);
     expect_reg(0, REG_STATUS, STATUS_PURGING, STATUS_PURGING, "purging after reset");
@@ -704,7 +739,7 @@ module tb_ring;
     latency_min[2] = 1;
     latency_max[2] = 20;
     wait_outcome(lost_tag, 1, "command lost in the reset");
-    check(markers_sent[2].size() >= 1 && markers_sent[2][0] == 0, "no purge marker after reset");
+    check(markers_sent[2].size() >= 1, "no purge marker after reset");
     wait_purge_done(2);
     expect_failure(1, 0, record[lost_tag].seq, "lost in the engine");
     fail_ack(1);
@@ -792,6 +827,97 @@ module tb_ring;
     write_reg(0, REG_TIMEOUT, 0);
     push(0, OP_INV_RANGE, later_tag);
     wait_outcome(later_tag, 0, "command after the late return");
+  endtask
+
+  task automatic test_three_resets();
+    int unsigned lost_tag;
+    int unsigned later_tag;
+    $display("tb_ring: three resets of one node, a slow marker and a resend");
+    new_ring(3);
+    latency_min[0] = 1;
+    latency_max[0] = 5;
+    latency_min[1] = 400;
+    latency_max[1] = 400;
+    latency_min[2] = 1;
+    latency_max[2] = 5;
+
+    // First reset. Node 2 refuses flits, so the marker waits at node 1 and
+    // is sent again on timeout.
+    stall[2] = 1'b1;
+    stall[0] = 1'b1;
+    reset_node(0, 3);
+    write_reg(0, REG_TIMEOUT, 60);
+    while (markers_sent[0].size() < 2) @(posedge clk);
+    write_reg(0, REG_TIMEOUT, 0);
+
+    // Second reset, with one command queued behind the new marker
+    reset_node(0, 3);
+    while (markers_sent[0].size() < 1) @(posedge clk);
+    push(0, OP_INV_ASID, lost_tag);
+
+    // Only the oldest marker reaches node 0, the others wait at node 2
+    stall[2] = 1'b0;
+    stall[0] = 1'b0;
+    while (markers_returned[0].size() < 1) @(posedge clk);
+    @(negedge clk);
+    stall[0] = 1'b1;
+    wait_cycles(60);
+    check(markers_returned[0].size() == 1, "more than one marker reached node 0");
+    check(purging[0], "purge ended on a marker sent before the second reset");
+
+    // Third reset, with one command queued, then node 0 takes every flit
+    reset_node(0, 3);
+    while (markers_sent[0].size() < 1) @(posedge clk);
+    push(0, OP_INV_ASID, later_tag);
+    stall[0] = 1'b0;
+    wait_outcome(later_tag, 0, "command after the third reset");
+    check(record[lost_tag].outcome == -1, "a command lost in the third reset was retired");
+    check(record[lost_tag].applied[1] == 0,
+          "a command started while a marker sent after the second reset was on the ring");
+    wait_cycles(500);
+    expect_reg(0, REG_COMPLETE_SEQ, 32'hffff, record[later_tag].seq,
+               "COMPLETE_SEQ after the third reset");
+    expect_reg(0, REG_STATUS, STATUS_FAIL_PENDING, 32'h0, "failure after the third reset");
+  endtask
+
+  task automatic test_lost_marker();
+    int unsigned tag;
+    int unsigned first_cycle;
+    $display("tb_ring: lost purge marker with TIMEOUT at its reset value");
+    new_ring(3);
+
+    // The marker waits in node 1's forwarding register and goes with node 1's reset
+    stall[2] = 1'b1;
+    reset_node(0, 3);
+    expect_reg(0, REG_TIMEOUT, 32'hffff_ffff, 32'h0, "TIMEOUT after reset");
+    while (markers_sent[0].size() < 1) @(posedge clk);
+    first_cycle = marker_cycles[0][0];
+    wait_cycles(5);
+    check(
+        out_valid[1] && out_start[1] && out_flit[1][OP_LSB+:3] == 3'd0 && out_flit[1][57:54] == 4'd0,
+        "marker of node 0 is not held at node 1");
+    reset_node(1, 3);
+    stall[2] = 1'b0;
+    wait_purge_done(1);
+    push(0, OP_INV_RANGE, tag);
+    wait_cycles(1000);
+    expect_reg(0, REG_STATUS, STATUS_PURGING | 32'h7, STATUS_PURGING | 32'h1,
+               "purge pending with one command queued");
+    check(markers_returned[0].size() == 0, "the lost marker came back");
+
+    // Sent again after the fixed interval, then the purge and the command end
+    while (markers_sent[0].size() < 2 && cycle_count < first_cycle + MARKER_RESEND_CYCLES + 100) begin
+      @(posedge clk);
+    end
+    check(markers_sent[0].size() == 2, "lost marker never sent again");
+    check(marker_cycles[0][1] >= first_cycle + MARKER_RESEND_CYCLES,
+          "marker sent again before the resend interval");
+    check(marker_cycles[0][1] <= first_cycle + MARKER_RESEND_CYCLES + 16,
+          "marker sent again long after the resend interval");
+    wait_purge_done(0);
+    wait_outcome(tag, 0, "command queued behind the lost marker");
+    wait_cycles(4);
+    expect_reg(0, REG_COMPLETE_SEQ, 32'hffff, record[tag].seq, "COMPLETE_SEQ after the resend");
   endtask
 
   task automatic test_random();

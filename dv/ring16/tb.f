@@ -6,4 +6,5 @@ dv/tb/tb_axi_slave.sv
 dv/ring16/tb_ring16.sv
 dv/model/cpt_model.c
 dv/model/cpt_model_walk.c
+dv/model/cpt_model_cmd.c
 dv/ring16/tb_ring16_regs.c

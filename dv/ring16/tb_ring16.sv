@@ -165,6 +165,7 @@ module tb_ring16;
   int              retired_below[HOT_PAGES][NODES];
   int unsigned     hot_checked;
   int unsigned     hot_old_accepted;
+  int unsigned     retire_events;
 
   // Commands by tag; the tag is carried in the VMID field
   typedef enum int {
@@ -196,6 +197,10 @@ module tb_ring16;
   int unsigned     failures_seen [NODES];
   longint unsigned reset_cycle   [NODES];
   int unsigned     node_applied  [NODES];
+
+  // Link statistics
+  int unsigned offered_while_stalled = 0;
+  int unsigned flits_sent = 0;
 
   // Lookup counts, copied out of the generate blocks
   int unsigned     itlb_checked_count[NODES];
@@ -378,6 +383,8 @@ module tb_ring16;
           end
         end
         stalled = ring_out_valid[n] === 1'b1 && !ring_out_ready[n];
+        if (stalled) offered_while_stalled++;
+        if (ring_out_valid[n] === 1'b1 && ring_out_ready[n]) flits_sent++;
         stalled_flit = {ring_out_start[n], ring_out_flit[n]};
       end
     end
@@ -513,6 +520,12 @@ module tb_ring16;
   int unsigned       headers_seen[NODES];
 
   function automatic void link_flit(int link, logic start, logic [FLIT_W-1:0] flit);
+    if (start && flit[63:61] == 3'd0 && header_initiator(flit) == (link + 1) % NODES) begin
+      $display("cycle %0d: marker %0d of node %0d returns", cycle, header_seq(flit),
+               header_initiator(flit));
+    end else if (start && flit[63:61] == 3'd0 && header_initiator(flit) == link) begin
+      $display("cycle %0d: node %0d sends marker %0d", cycle, link, header_seq(flit));
+    end
     if (start) begin
       last_header[link] = flit;
       last_header_cycle[link] = cycle;
@@ -646,6 +659,7 @@ module tb_ring16;
     for (int v = retired_below[page][n]; v < below; v++) begin
       retire_at[page][v][n] = cycle;
       retire_tag[page][v][n] = tag;
+      if (tag != 0) retire_events++;
     end
     if (below > retired_below[page][n]) retired_below[page][n] = below;
   endfunction
@@ -1354,6 +1368,26 @@ module tb_ring16;
     if (value != 1) fail($sformatf("node 0: COMPLETE_SEQ %0d after B, expected 1", value));
   endtask
 
+  // While a node is held in reset it takes no flit, and its upstream neighbour keeps offering one
+  bit held_watch = 0;
+  bit held_reported = 0;
+  int held_node = 0;
+
+  always @(posedge clk) begin
+    if (held_watch && !held_reported) begin
+      if (ring_in_ready[held_node] !== 1'b0) begin
+        held_reported = 1;
+        fail($sformatf("node %0d: ring_in_ready high while held in reset", held_node));
+      end
+      if (ring_out_valid[(held_node + NODES - 1) % NODES] !== 1'b1) begin
+        held_reported = 1;
+        fail($sformatf("node %0d: ring_out_valid %b while its downstream node is held in reset",
+                       (held_node + NODES - 1) % NODES,
+                       ring_out_valid[(held_node + NODES - 1) % NODES]));
+      end
+    end
+  end
+
   // A node held in reset: the node upstream of it still finishes its fences (SR-6)
   task automatic fence_held_downstream();
     int held = 9;
@@ -1376,6 +1410,8 @@ module tb_ring16;
     end
     wait_cycles(4);
     link_hold[sender] = 0;
+    held_watch = 1;
+    held_node = held;
     wait_cycles(20);
 
     // Fences at the sender and at two other nodes
@@ -1406,11 +1442,13 @@ module tb_ring16;
     if (cycle - tag_push_cycle[tag] < 4000) fail("node 8: C failed before TIMEOUT");
 
     // Release the held node as a fresh reset
+    held_watch = 0;
     node_life[held]++;
     submit_seq[held] = 0;
     complete_seq[held] = 0;
     @(negedge clk);
     rst_n[held] = 1;
+    wait_cycles(4);
     wait_purged(held, 40000);
     drain_all(1, 60000);
     set_timeout(sender, 0);
@@ -1423,8 +1461,6 @@ module tb_ring16;
     $display("reset in mid-command done at cycle %0d", cycle);
     stale_marker();
     $display("stale marker replay done at cycle %0d", cycle);
-    fence_held_downstream();
-    $display("fence with a held neighbour done at cycle %0d", cycle);
   endtask
 
   task automatic expect_failure(int n, int seq, longint unsigned earliest, longint unsigned latest);
@@ -1570,9 +1606,9 @@ module tb_ring16;
       wait_cycles(rand_range(0, 150));
     end
     drain_all(0, 400000);
-    $display("hot responses: %0d checked, %0d carried a version older than the current one",
-             hot_checked, hot_old_accepted);
-    if (hot_checked == 0) fail("no hot-page response checked");
+    $display("hot responses: %0d checked, %0d carried a version older than the current one, %0d versions retired at a node by a command",
+             hot_checked, hot_old_accepted, retire_events);
+    if (hot_checked == 0 || retire_events == 0) fail("no hot-page response checked or no version retired");
     for (int t = 1; t < next_tag; t++) begin
       if (tag_state[t] != CMD_UNUSED && (tag_state[t] != CMD_DONE || tag_applied[t] != '1)) begin
         fail($sformatf("tag %0d (node %0d seq %0d) state %0d applied %b", t, tag_initiator[t],
@@ -1636,6 +1672,7 @@ module tb_ring16;
     next_tag = 1;
     hot_checked = 0;
     hot_old_accepted = 0;
+    retire_events = 0;
     inject_stop = 0;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME");
@@ -1692,6 +1729,14 @@ module tb_ring16;
         end
         test_reset();
       end
+      "ring_reset_held": begin
+        max_cycles = 400_000;
+        for (int n = 0; n < NODES; n += 3) begin
+          lookup_on[n] = 1;
+          hot_on[n] = 1;
+        end
+        fence_held_downstream();
+      end
       "ring_timeout": begin
         max_cycles = 1_000_000;
         for (int n = 0; n < NODES; n += 5) lookup_on[n] = 1;
@@ -1709,6 +1754,8 @@ module tb_ring16;
     for (int n = 0; n < NODES; n++) lookups_checked += itlb_checked(n);
     $display("%0d commands, %0d ITLB responses checked, %0d hot responses checked, %0d cycles",
              next_tag - 1, lookups_checked, hot_checked, cycle);
+    $display("%0d flits sent, %0d cycles with a flit offered against a stalled link",
+             flits_sent, offered_while_stalled);
     if (error_count != 0) $fatal(1, "TEST FAILED: %0d errors", error_count);
     $display("TEST PASSED");
     $finish;

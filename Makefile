@@ -383,6 +383,39 @@ XCHECK_SPIKE ?= $(BUILD)/xcheck/venv/bin/spike
 xcheck:
 	@BUILD_DIR=$(BUILD)/xcheck SPIKE=$(XCHECK_SPIKE) dv/xcheck/run.sh
 
+# Formal proofs, one SymbiYosys job per harness in formal/, run side by side.
+# Anything but a pass (a counterexample, an undecided induction, an error or
+# the wall-clock limit) fails the target.
+
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS := walker shootdown fill_race
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.res
+	@for job in $(FORMAL_JOBS); do \
+	  ( start=$$(date +%s); log=$(FORMAL_DIR)/$$job.log; \
+	    if ! command -v sby >/dev/null; then rc=127; echo "sby is not on PATH" >$$log; \
+	    else TMPDIR=/tmp timeout $(RUN_LIMIT) sby -f -d $(FORMAL_DIR)/$$job formal/$$job.sby >$$log 2>&1; rc=$$?; fi; \
+	    seconds=$$(( $$(date +%s) - start )); \
+	    result=$$(grep -a -o 'DONE ([A-Z]*' $$log | tail -n 1 | sed 's/DONE (//'); \
+	    if [ $$rc -eq 0 ] && [ "$$result" = PASS ]; then verdict=PASS; \
+	    elif [ $$rc -eq 124 ]; then verdict="FAIL (wall-clock limit of $(RUN_LIMIT) s)"; \
+	    else verdict="FAIL ($${result:-exit $$rc}, see $$log)"; fi; \
+	    echo "$$verdict formal $$job $${seconds}s" >$(FORMAL_DIR)/$$job.res ) & \
+	done; wait
+	@passed=0; failed=0; \
+	for job in $(FORMAL_JOBS); do \
+	  if [ -f $(FORMAL_DIR)/$$job.res ]; then line=$$(cat $(FORMAL_DIR)/$$job.res); \
+	  else line="FAIL formal $$job (did not run)"; fi; \
+	  echo "$$line"; \
+	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
 # Murphi models, outside CI
 
 model:

@@ -22,7 +22,11 @@ module cpt_walker_formal
     input logic                           ctx_evict_valid,
     input logic      [     CTX_W-1:0]     ctx_evict_idx,
     input logic                           sd_walker_wc_inv_valid,
-    input logic      [   NUM_CTX-1:0]     sd_walker_wc_inv_ctx
+    input logic      [   NUM_CTX-1:0]     sd_walker_wc_inv_ctx,
+
+    output logic                          walker_ptlb_fill_valid,
+    output fill_t                         walker_ptlb_fill,
+    output logic                          fill_old
 );
 
   localparam int unsigned SPAN_SHIFT = 27;
@@ -32,8 +36,6 @@ module cpt_walker_formal
   logic        [NUM_SLOTS-1:0] walker_lookup_ans_slots;
   walk_result_t                walker_lookup_ans;
   logic                        walker_lookup_idle;
-  logic                        walker_ptlb_fill_valid;
-  fill_t                       walker_ptlb_fill;
   logic                        walker_axi_req_valid;
   logic        [   WALK_W-1:0] walker_axi_req_walk;
   logic        [     PA_W-1:0] walker_axi_req_addr;
@@ -213,6 +215,8 @@ module cpt_walker_formal
   end
 
   logic fill_fire;
+
+  assign fill_old = entry_old_q;
 
   assign fill_fire = walker_ptlb_fill_valid && ptlb_walker_fill_ready;
 

@@ -52,7 +52,8 @@ module cpt_page_walker_checker
     input logic      [   WALK_W-1:0]            probe_walk_q,
     input logic                                 probe_s1_hit,
     input logic                                 probe_g_hit,
-    input logic      [  EPOCH_W-1:0]            event_epoch
+    input logic      [  EPOCH_W-1:0]            event_epoch,
+    input logic                                 fill_write
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -181,6 +182,33 @@ module cpt_page_walker_checker
     end
   end
 
+  // Attempts live at a bump, and a queued fill from such an attempt. These
+  // follow the walks themselves rather than the epochs, so they also catch a
+  // wrong epoch copy.
+  logic [NUM_WALKS-1:0] attempt_old_q;
+  logic                 fill_old_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_old_q <= '0;
+      fill_old_q    <= 1'b0;
+    end else begin
+      for (int w = 0; w < NUM_WALKS; w++) begin
+        if (walk_state[w] == STATE_IDLE ||
+            (event_valid && event_start && event_walk == WALK_W'(w))) begin
+          attempt_old_q[w] <= 1'b0;
+        end else if (sd_walker_bump) begin
+          attempt_old_q[w] <= 1'b1;
+        end
+      end
+      if (fill_write) begin
+        fill_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
+      end else if (sd_walker_bump) begin
+        fill_old_q <= 1'b1;
+      end
+    end
+  end
+
   // Handshakes
   a_req_stable :
   assert property (@(posedge clk) disable iff (!up_q)
@@ -214,6 +242,9 @@ module cpt_page_walker_checker
   a_fill_epoch :
   assert property (@(posedge clk) disable iff (!up_q)
     walker_ptlb_fill_valid |-> walker_ptlb_fill.epoch == walker_epoch && !sd_walker_bump);
+
+  a_fill_not_old :
+  assert property (@(posedge clk) disable iff (!up_q) fill_fire |-> !fill_old_q);
 
   a_epoch_step :
   assert property (@(posedge clk) disable iff (!up_q) ##1 walker_epoch == $past(
@@ -323,6 +354,10 @@ module cpt_page_walker_checker
     (s1_fill_valid || g_fill_valid) |->
       event_valid && !event_start && !sd_walker_bump && event_epoch == walker_epoch);
 
+  a_wc_fill_not_old :
+  assert property (@(posedge clk) disable iff (!up_q)
+    (s1_fill_valid || g_fill_valid) |-> !attempt_old_q[event_walk]);
+
   // A replayed G-stage leaf never comes with a read return, and only S1 and
   // VS walks start from the stage-1 cache without a G-stage translation
   a_replay_event :
@@ -403,5 +438,6 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .probe_walk_q              (probe_walk_q),
     .probe_s1_hit              (probe_s1_hit),
     .probe_g_hit               (probe_g_hit),
-    .event_epoch               (walk_pos_q[event_walk].epoch)
+    .event_epoch               (walk_pos_q[event_walk].epoch),
+    .fill_write                (u_fill_queue.entry_write)
 );

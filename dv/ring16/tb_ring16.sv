@@ -1401,7 +1401,13 @@ module tb_ring16;
     @(negedge clk);
     link_hold[sender] = 1;
     push_scan(sender, 3, tag);
-    while (!tag_applied[tag][sender]) @(posedge clk);
+    // A scan is acknowledged by the L1s before its row scan ends, so C reaches the forwarding
+    // register some cycles after its L1 invalidate
+    start = cycle;
+    while (ring_out_valid[sender] !== 1'b1 && cycle - start < 3000) @(posedge clk);
+    if (!tag_applied[tag][sender] || ring_out_valid[sender] !== 1'b1) begin
+      fail("node 8: command C was not applied and offered downstream");
+    end
     @(negedge clk);
     rst_n[held] = 0;
     reset_cycle[held] = cycle;

@@ -1,0 +1,226 @@
+Coverage
+========
+
+Line and branch coverage of the shipped RTL is measured with Verilator by
+``make coverage``. The shipped RTL is every file directly in ``rtl/``. The
+checkers in ``rtl/checkers/`` and the testbenches are built and run but not
+counted. The target is 90% of the line points and 90% of the branch points, in
+total over the shipped RTL.
+
+How it is measured
+------------------
+
+Every testbench that ``make test`` runs in Verilator is built again in
+``build/coverage/`` with the options of ``make test`` plus ``--coverage-line``
+and ``--coverage-user``. These are the unit testbenches (``dv/unit/*/tb.f``),
+the top-level testbench (``dv/tb/tb.f``) and the 16-node ring testbench
+(``dv/ring16/tb.f``). Every run of ``make test`` is then repeated once, with the
+same seed, plusargs and random register start. The runs are taken from the
+same lists (``dv/unit/units.list``, ``dv/tests.list`` and
+``dv/ring16/tests.list``), so a test added there is measured without a change
+here. The simulator's own runs are not repeated, because it counts no coverage.
+
+The coverage data of the passing runs is merged with ``verilator_coverage
+--write``, and ``dv/coverage/report.py`` reads the merged file. Verilator gives
+one line point per block of statements and one branch point per arm of each
+``if`` and ``?:``. Points are merged by source position, so a point counts as
+covered when any run reaches it in any instance. A line reached only by a unit
+testbench therefore counts as covered, even where the top-level tests never
+reach it.
+
+``make coverage`` fails in each of these cases:
+
+* the total line or branch figure is below 90%,
+* a build or a run fails (a run that fails also counts as a failure when it is
+  listed in ``dv/known_failures.list``),
+* the merged data has a record that cannot be read,
+* a shipped RTL file is in no testbench's file list,
+* an exclusion matches no point, or a run reaches a point that is excluded.
+
+Besides the table below, the target writes these files:
+
+======================================  =========================================
+File                                    Contents
+======================================  =========================================
+``build/coverage/report.txt``           figures per file, exclusions, cover points
+``build/coverage/uncovered.txt``        every uncovered point, as file and line
+``build/coverage/annotated/``           sources annotated by ``verilator_coverage``
+``build/coverage/runs/``                log, result and coverage data of each run
+======================================  =========================================
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` at commit af58ffb, on a
+clean copy of the tree. They are not a pass of the target, because most of the
+top-level runs failed and the ring testbench did not build, so those runs add
+no data (see below). They come from the 9 unit runs and the 8 top-level runs
+that passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``cpt_axi_read.sv``
+     - 100.0% (17/17)
+     - 100.0% (24/24)
+   * - ``cpt_clock_gate.sv``
+     - 100.0% (1/1)
+     - 100.0% (2/2)
+   * - ``cpt_context_table.sv``
+     - 100.0% (26/26)
+     - 100.0% (28/28)
+   * - ``cpt_fill_queue.sv``
+     - 100.0% (4/4)
+     - 100.0% (2/2)
+   * - ``cpt_giga_array.sv``
+     - 100.0% (20/20)
+     - 100.0% (16/16)
+   * - ``cpt_lookup.sv``
+     - 100.0% (60/60)
+     - 100.0% (74/74)
+   * - ``cpt_page_tlb.sv``
+     - 100.0% (28/28)
+     - 100.0% (31/31)
+   * - ``cpt_page_tlb_inv.sv``
+     - 100.0% (21/21)
+     - 100.0% (18/18)
+   * - ``cpt_page_tlb_inv_match.sv``
+     - 100.0% (12/12)
+     - 100.0% (4/4)
+   * - ``cpt_page_walker.sv``
+     - 100.0% (39/39)
+     - 100.0% (62/62)
+   * - ``cpt_plru_tree.sv``
+     - 100.0% (7/7)
+     - 100.0% (6/6)
+   * - ``cpt_ram_1rw.sv``
+     - 100.0% (2/2)
+     - 100.0% (4/4)
+   * - ``cpt_range_tlb.sv``
+     - 100.0% (29/29)
+     - 100.0% (14/14)
+   * - ``cpt_regs.sv``
+     - 100.0% (41/41)
+     - 100.0% (36/36)
+   * - ``cpt_reset_sync.sv``
+     - 100.0% (1/1)
+     - 100.0% (2/2)
+   * - ``cpt_ring_node.sv``
+     - 100.0% (27/27)
+     - 100.0% (28/28)
+   * - ``cpt_ring_rx.sv``
+     - 100.0% (7/7)
+     - 100.0% (10/10)
+   * - ``cpt_shootdown.sv``
+     - 96.8% (30/31)
+     - 100.0% (48/48)
+   * - ``cpt_walk_cache.sv``
+     - 100.0% (24/24)
+     - 100.0% (8/8)
+   * - ``cpt_walk_step.sv``
+     - 100.0% (34/34)
+     - 100.0% (30/30)
+   * - Total
+     - 99.8% (430/431)
+     - 100.0% (447/447)
+
+``cpt_pkg.sv`` and ``cpt_top.sv`` have no points (see below). The one uncovered
+point is the ``default`` arm of the fence-kind case in ``cpt_shootdown.sv``
+(line 119), which turns the undefined kind 2'd3 into INV_ALL. It can be reached
+from the fence port, but no testbench drives that kind, so it is left
+uncovered rather than excluded.
+
+Of the 32 top-level runs, 24 stopped at the first clock edge (time 5) on a
+checker assertion (``a_ans_slots`` of the page walker checker in most runs),
+and ``walk_race`` seed 2 failed as listed in ``dv/known_failures.list``. The
+checkers are disabled through flops that take the synchronized reset, and that
+reset has no falling edge when the synchronizer starts at 0, so those flops
+stay at their random start value until the first edge and the assertions run
+on random state. About half of the random start seeds fail this way in the
+``make test`` build too. The coverage build orders its registers differently,
+so the same seeds give other start values and most of them fail. The 7 runs of
+the 16-node ring testbench did not run, because its build does not link
+(``cpt_model_variant_apply`` and ``cpt_model_variant_restore``, which
+``tb_pkg.sv`` imports, are defined in ``dv/model/cpt_model_cmd.c``, and
+``dv/ring16/tb.f`` does not list that file).
+
+The run took 936 s of wall-clock time on 8 cores that other jobs kept at a load
+average between 35 and 60. Most of it is the Verilator translation of the
+top-level and ring testbenches (about 200 s each on one thread). An earlier run
+with 9 builds and 27 runs took 266 s at a load average near 13.
+
+Exclusions
+----------
+
+Exclusions are kept in ``dv/coverage/exclusions``, outside the RTL, with one
+line per entry: the file, a line or range with an optional point kind
+(``76:if``, for example), and the reason. Only points that no run can reach
+are excluded, and the target fails when a run reaches one, so an exclusion that
+has drifted onto other code is found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Reason
+   * - ``cpt_page_tlb.sv`` lines 76, 85 and 93, the ``if`` arm
+     - The way helpers are called with a constant way index from generate
+       loops. Verilator folds the call and records 0 for the taken ``if`` arm,
+       although way 3 is used on every 2 MiB fill and compare. A small case
+       (a function with ``if (way == 3)`` called from a four-way generate)
+       shows the same count of 0 for an arm that was taken.
+   * - ``cpt_page_tlb_inv.sv`` line 100
+     - The return to idle from ``INV_ARM`` when the command is withdrawn. A
+       command is first seen in ``INV_IDLE`` with ready low, and the page TLB
+       checker's ``a_inv_valid_held`` requires it to stay valid until it is
+       accepted, so it is always still valid in ``INV_ARM``.
+   * - ``cpt_page_tlb_inv.sv`` line 115
+     - The ``default`` arm of the sequence case. The state register is reset
+       asynchronously and is only loaded with one of the five named states.
+
+What is not measured
+--------------------
+
+Verilator places no coverage points in package functions, so the permission
+checks in ``cpt_pkg.sv`` (``stage1_denied``, ``gstage_denied`` and
+``check_result``) are not measured. ``cpt_top.sv`` holds only instances and
+continuous assignments, which carry no line or branch points. Toggle,
+expression and FSM coverage are not collected.
+
+Cover points
+------------
+
+The ``cover property`` statements of the checkers are counted from the same
+merged data, where Verilator records them as user points. A statement inside a
+generate loop is recorded once for all its copies. The report lists every
+statement with its count, marks each one that no run reached, and lists as
+"not built" a statement whose checker no testbench compiles. Cover points that
+are not hit are reported but do not fail the target.
+
+In the run above, all 16 statements were hit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Checker
+     - Cover points
+   * - ``cpt_axi_read_checker``
+     - ``c_orphan_drop``, ``c_interleave``
+   * - ``cpt_page_tlb_checker``
+     - ``c_fill_dedup``, ``c_split_cleared``, ``c_fill_after_block``
+   * - ``cpt_page_walker_checker``
+     - ``c_restart``, ``c_second_attempt``, ``c_s1_hit``, ``c_g_hit``,
+       ``c_replay``, ``c_mark_at_answer``, ``c_join``, ``c_fill_withdrawn``
+   * - ``cpt_shootdown_checker``
+     - ``c_both_sources``, ``c_drain_wait``, ``c_acks_together``
+
+The four cover points of ``cpt_range_walker_checker`` were not counted,
+because that checker was not yet in the tree at af58ffb. The checkers of the
+context table, lookup, range TLB, walk cache, ring node and registers have no
+cover statements.

@@ -306,7 +306,7 @@ A MODE of 9 selects Sv48 in satp and vsatp and Sv48x4 in hgatp. Every other MODE
      - Meaning
    * - ``kind``
      - 83:82
-     - 0 SFENCE.VMA executed with V=0, 1 HFENCE.VVMA (or SFENCE.VMA executed with V=1), 2 HFENCE.GVMA
+     - 0 SFENCE.VMA executed with V=0, 1 HFENCE.VVMA (or SFENCE.VMA executed with V=1), 2 HFENCE.GVMA, 3 reserved (applied as INV_ALL)
    * - ``rs1``
      - 81:18
      - rs1 value (a VA, or for HFENCE.GVMA the guest physical address shifted right by 2)

@@ -138,7 +138,10 @@ module tb_shootdown;
     cmd_t        cmd;
     logic [63:0] gpa;
     cmd = '0;
-    if (fence.kind == FENCE_HFENCE_GVMA) begin
+    if (int'(fence.kind) == 3) begin
+      // Reserved kind: everything
+      cmd.op = OP_INV_ALL;
+    end else if (fence.kind == FENCE_HFENCE_GVMA) begin
       cmd.op = fence.rs1_zero ? OP_INV_VMID : OP_INV_GPA;
       cmd.vmid_all = fence.rs2_zero;
       if (!fence.rs2_zero) cmd.vmid = fence.rs2[VMID_W-1:0];
@@ -903,6 +906,10 @@ module tb_shootdown;
               "fence kind %0d combination %0d", kind, combo));
       end
     end
+
+    // The reserved fence kind is applied as INV_ALL
+    run_fence(make_fence(fence_kind_e'(3), 1'b0, 64'h1000, 1'b0, 16'h0007));
+    check(dut.cmd_q.op == OP_INV_ALL, "reserved fence kind applied as INV_ALL");
 
     // HFENCE.GVMA takes the GPA page from rs1 bits 47:10
     run_fence(make_fence(FENCE_HFENCE_GVMA, 1'b0, 64'h0003_ffff_ffff_f000 >> 2, 1'b0, 16'h0005));

@@ -1,0 +1,644 @@
+// Range walker
+//
+// After a page-walk fill we search the range table of the fill's regime for
+// its page and, if a descriptor covers it, fill the range TLB. Each node is
+// one eight-beat burst that we check and decode as the beats arrive, keeping
+// only the few words that matter, and the node's outcome is acted on in the
+// cycle after its last beat. Under VS+G every VS node address goes through a
+// G range (found by a nested G search when the last one does not cover it),
+// and the VS descriptor is finally intersected with the G range of its GPA.
+
+module cpt_range_walker
+  import cpt_pkg::*;
+(
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    // Only the range-table roots are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  context_t                                 lookup_snapshot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [           1:0]            ctx_cur_valid,
+    input  logic         [           1:0][CTX_W-1:0] ctx_cur_idx,
+    input  logic                                     walker_rwalk_trigger_valid,
+    // The stage and page of the fill start a search, the rest is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fill_t                                    walker_rwalk_trigger,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [   EPOCH_W-1:0]            walker_epoch,
+    input  logic                                     sd_walker_bump,
+    output logic                                     rwalk_axi_req_valid,
+    input  logic                                     axi_rwalk_req_ready,
+    output logic         [      PA_W-1:0]            rwalk_axi_req_addr,
+    input  logic                                     axi_rwalk_beat_valid,
+    input  logic         [AXI_DATA_W-1:0]            axi_rwalk_beat_data,
+    input  logic                                     axi_rwalk_beat_last,
+    input  logic                                     axi_rwalk_beat_err,
+    output logic                                     rwalk_rtlb_fill_valid,
+    input  logic                                     rtlb_rwalk_fill_ready,
+    output range_entry_t                             rwalk_rtlb_fill,
+    output logic                                     rwalk_lookup_idle,
+    output logic         [           2:0]            rwalk_regs_error
+);
+
+  localparam int unsigned NODE_ADDR_W = PA_W - 6;
+  localparam int unsigned BEAT_W = 3;
+  localparam int unsigned DEPTH_W = 3;
+  localparam int unsigned WIDE_W = PPN_W + 2;
+
+  localparam logic [DEPTH_W-1:0] DEPTH_LAST = DEPTH_W'(RANGE_DEPTH_MAX - 1);
+
+  // Error bits
+  localparam int unsigned ERROR_MALFORMED = 0;
+  localparam int unsigned ERROR_AXI = 1;
+  localparam int unsigned ERROR_DEPTH = 2;
+
+  typedef enum logic [3:0] {
+    RWALK_IDLE,
+    RWALK_ISSUE,
+    RWALK_BURST,
+    RWALK_DECIDE,
+    RWALK_XLATE,
+    RWALK_GPA_ROOT,
+    RWALK_BOUNDS,
+    RWALK_CLIP,
+    RWALK_FILL
+  } rwalk_state_e;
+
+  // Which table search the current node belongs to
+  typedef enum logic [1:0] {
+    DESCENT_MAIN,
+    DESCENT_NODE,
+    DESCENT_FINAL
+  } descent_e;
+
+  typedef struct packed {
+    logic [PN_W-1:0] base;
+    logic [PN_W-1:0] limit;
+  } span_t;
+
+  typedef struct packed {
+    logic [PPN_W-1:0] offset;
+    pte_perm_t        perm;
+  } attr_t;
+
+  rwalk_state_e state_q;
+  rwalk_state_e state_d;
+  descent_e descent_q;
+  descent_e descent_d;
+  stage_e stage_q;
+  logic stale_q;
+  logic stale;
+  logic start;
+  logic root_enabled;
+  range_root_t start_root;
+
+  logic start_clk;
+  logic [PN_W-1:0] page_q;
+  logic [EPOCH_W-1:0] epoch_q;
+
+  logic [BEAT_W-1:0] beat_q;
+  logic header_leaf_q;
+  logic [1:0] header_count_q;
+  logic [1:0] child_q;
+  logic base_below_q;
+  logic found_q;
+  logic take_attr_q;
+  logic malformed_q;
+  logic axi_error_q;
+  logic [DEPTH_W-1:0] depth_main_q;
+  logic [DEPTH_W-1:0] depth_g_q;
+  logic [DEPTH_W-1:0] depth;
+
+  logic [NODE_ADDR_W-1:0] req_addr_q;
+  logic [NODE_ADDR_W-1:0] req_addr_d;
+  logic req_addr_load;
+  logic req_addr_clk;
+  logic [NODE_ADDR_W-1:0] vs_node_q;
+  logic [NODE_ADDR_W-1:0] vs_node_d;
+  logic vs_node_load;
+  logic vs_node_clk;
+  logic [PN_W-1:0] prev_q;
+  logic prev_load;
+  logic prev_clk;
+
+  span_t result_span_q;
+  span_t result_span_d;
+  attr_t result_attr_q;
+  attr_t result_attr_d;
+  logic result_span_load;
+  logic result_attr_load;
+  logic result_span_clk;
+  logic result_attr_clk;
+  logic grange_valid_q;
+  span_t grange_span_q;
+  span_t grange_span_d;
+  attr_t grange_attr_q;
+  logic grange_span_load;
+  logic grange_attr_load;
+  logic grange_span_clk;
+  logic grange_attr_clk;
+  logic gpa_carry_q;
+
+  logic [2:0] error_q;
+  logic [2:0] error_d;
+
+  // Beat decode
+  logic beat_take;
+  logic [PN_W-1:0] word_page;
+  logic [PN_W-1:0] key;
+  logic word_below_key;
+  logic word_equals_key;
+  logic word_above_prev;
+  logic word_below_prev;
+  logic header_beat;
+  logic key_beat;
+  logic child_beat;
+  logic base_beat;
+  logic limit_beat;
+  logic attr_beat;
+  logic word_used;
+  logic word_malformed;
+  logic header_bad_count;
+  logic descriptor_hit;
+  logic child_capture;
+  logic capture_into_vs;
+  logic descend;
+  logic leaf_found;
+  logic node_failed;
+
+  // Translation of VS node addresses and the final GPA
+  logic [PPN_W-1:0] vs_node_page;
+  logic vs_node_covered;
+  logic [PPN_W:0] gpa_sum;
+  logic [WIDE_W-1:0] vs_offset_wide;
+  logic [WIDE_W-1:0] low_wide;
+  logic [WIDE_W-1:0] high_wide;
+  logic [VPN_W-1:0] clip_base;
+  logic [VPN_W-1:0] clip_limit;
+  logic g_search_start;
+  logic fill_ctx_valid;
+  logic fill_virtual;
+
+  // Start
+  always_comb begin
+    case (walker_rwalk_trigger.stage)
+      STAGE_S: start_root = lookup_snapshot.range_root_s;
+      STAGE_G: start_root = lookup_snapshot.range_root_g;
+      default: start_root = lookup_snapshot.range_root_vs;
+    endcase
+  end
+
+  assign root_enabled = start_root.enable &&
+      (walker_rwalk_trigger.stage != STAGE_VSG || lookup_snapshot.range_root_g.enable);
+  assign start = state_q == RWALK_IDLE && walker_rwalk_trigger_valid && root_enabled;
+
+  cpt_clock_gate u_start_gate (
+      .clk      (clk),
+      .enable   (start),
+      .gated_clk(start_clk)
+  );
+
+  always_ff @(posedge start_clk) begin
+    page_q  <= walker_rwalk_trigger.page;
+    epoch_q <= walker_epoch;
+  end
+
+  // Staleness
+  assign stale = stale_q || sd_walker_bump || epoch_q != walker_epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+    end else if (start) begin
+      stale_q <= 1'b0;
+    end else if (state_q != RWALK_IDLE && stale) begin
+      stale_q <= 1'b1;
+    end
+  end
+
+  // Beat decode. Beat 0 is the header. An internal node has keys in beats 1
+  // to 3 and children in 4 to 7, a leaf has descriptors in beats 1 to 3 and
+  // 4 to 6 as base, limit and attributes.
+  assign beat_take = state_q == RWALK_BURST && axi_rwalk_beat_valid;
+  assign word_page = axi_rwalk_beat_data[PN_W-1:0];
+  assign key = descent_q == DESCENT_MAIN ? page_q : vs_node_page[PN_W-1:0];
+  assign word_below_key = word_page < key;
+  assign word_equals_key = word_page == key;
+  assign word_above_prev = word_page > prev_q;
+  assign word_below_prev = word_page < prev_q;
+
+  assign header_beat = beat_q == '0;
+  assign key_beat = !header_leaf_q && beat_q inside {3'd1, 3'd2, 3'd3};
+  assign child_beat = !header_leaf_q && beat_q[2];
+  assign base_beat = header_leaf_q && beat_q inside {3'd1, 3'd4};
+  assign limit_beat = header_leaf_q && beat_q inside {3'd2, 3'd5};
+  assign attr_beat = header_leaf_q && beat_q inside {3'd3, 3'd6};
+
+  // Descriptor 1 of a leaf is used with a count of two, key k and child k of
+  // an internal node with a count of k or more
+  assign word_used = header_leaf_q ? !beat_q[2] || header_count_q == 2'd2 :
+      beat_q[1:0] <= header_count_q;
+
+  assign header_bad_count = axi_rwalk_beat_data[1] ?
+      axi_rwalk_beat_data[3:2] inside {2'd0, 2'd3} : axi_rwalk_beat_data[3:2] == 2'd0;
+
+  always_comb begin
+    word_malformed = 1'b0;
+    if (header_beat) begin
+      word_malformed = !axi_rwalk_beat_data[0] || axi_rwalk_beat_data[63:4] != '0 ||
+          header_bad_count;
+    end else if (word_used) begin
+      if (key_beat) begin
+        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0 || (beat_q != 3'd1 && !word_above_prev);
+      end else if (child_beat) begin
+        word_malformed = axi_rwalk_beat_data[63:PA_W] != '0 || axi_rwalk_beat_data[5:0] != '0;
+      end else if (base_beat) begin
+        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0;
+      end else if (limit_beat) begin
+        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0 || word_below_prev;
+      end else if (attr_beat) begin
+        word_malformed = axi_rwalk_beat_data[63] || axi_rwalk_beat_data[55:PPN_W] != '0;
+      end
+    end
+  end
+
+  assign descriptor_hit = beat_take && limit_beat && word_used && base_below_q &&
+      !word_below_key && !found_q;
+  assign child_capture = beat_take && child_beat && beat_q[1:0] == child_q;
+  assign capture_into_vs = descent_q == DESCENT_MAIN && stage_q == STAGE_VSG;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      header_leaf_q <= 1'b0;
+      header_count_q <= '0;
+      child_q <= '0;
+      base_below_q <= 1'b0;
+      found_q <= 1'b0;
+      take_attr_q <= 1'b0;
+      malformed_q <= 1'b0;
+      axi_error_q <= 1'b0;
+    end else if (rwalk_axi_req_valid && axi_rwalk_req_ready) begin
+      beat_q <= '0;
+      header_leaf_q <= 1'b0;
+      header_count_q <= '0;
+      child_q <= '0;
+      base_below_q <= 1'b0;
+      found_q <= 1'b0;
+      take_attr_q <= 1'b0;
+      malformed_q <= 1'b0;
+      axi_error_q <= 1'b0;
+    end else if (beat_take) begin
+      beat_q <= beat_q + 1'b1;
+      malformed_q <= malformed_q || word_malformed;
+      axi_error_q <= axi_error_q || axi_rwalk_beat_err;
+      if (header_beat) begin
+        header_leaf_q  <= axi_rwalk_beat_data[1];
+        header_count_q <= axi_rwalk_beat_data[3:2];
+      end
+      if (key_beat && word_used && (word_below_key || word_equals_key)) begin
+        child_q <= child_q + 1'b1;
+      end
+      if (base_beat) begin
+        base_below_q <= word_below_key || word_equals_key;
+      end
+      if (limit_beat) begin
+        take_attr_q <= descriptor_hit;
+      end
+      if (descriptor_hit) begin
+        found_q <= 1'b1;
+      end
+    end
+  end
+
+  assign prev_load = beat_take && (key_beat || base_beat);
+
+  cpt_clock_gate u_prev_gate (
+      .clk      (clk),
+      .enable   (prev_load),
+      .gated_clk(prev_clk)
+  );
+
+  always_ff @(posedge prev_clk) begin
+    prev_q <= word_page;
+  end
+
+  // Node outcome, acted on in the cycle after the last beat. An AXI error
+  // outranks a malformed word, because the data of an error beat is not
+  // the node's.
+  assign depth = descent_q == DESCENT_MAIN ? depth_main_q : depth_g_q;
+  assign node_failed = axi_error_q || malformed_q;
+  assign descend = !node_failed && !header_leaf_q && depth != DEPTH_LAST;
+  assign leaf_found = !node_failed && header_leaf_q && found_q;
+
+  // A stale search reports no error, because the shootdown that made it
+  // stale may have caught the table in the middle of a change
+  always_comb begin
+    error_d = '0;
+    if (state_q == RWALK_DECIDE && !stale) begin
+      error_d[ERROR_AXI] = axi_error_q;
+      error_d[ERROR_MALFORMED] = !axi_error_q && malformed_q;
+      error_d[ERROR_DEPTH] = !node_failed && !header_leaf_q && depth == DEPTH_LAST;
+    end
+  end
+
+  // VS node address through the last G range
+  assign vs_node_page = vs_node_q[NODE_ADDR_W-1:6];
+  assign vs_node_covered = grange_valid_q && vs_node_page[PPN_W-1:PN_W] == '0 &&
+      grange_span_q.base <= vs_node_page[PN_W-1:0] && vs_node_page[PN_W-1:0] <= grange_span_q.limit;
+
+  // GPA of the page under VS+G, with the carry that tells a wrapped offset
+  assign gpa_sum = (PPN_W + 1)'(page_q) + (PPN_W + 1)'(result_attr_q.offset);
+
+  // Control
+  always_comb begin
+    state_d   = state_q;
+    descent_d = descent_q;
+    case (state_q)
+      RWALK_IDLE: begin
+        if (start) begin
+          descent_d = DESCENT_MAIN;
+          state_d   = walker_rwalk_trigger.stage == STAGE_VSG ? RWALK_XLATE : RWALK_ISSUE;
+        end
+      end
+      RWALK_ISSUE: begin
+        if (axi_rwalk_req_ready) state_d = RWALK_BURST;
+      end
+      RWALK_BURST: begin
+        if (axi_rwalk_beat_valid && axi_rwalk_beat_last) state_d = RWALK_DECIDE;
+      end
+      RWALK_DECIDE: begin
+        state_d = RWALK_IDLE;
+        if (!stale && descend) begin
+          state_d = capture_into_vs ? RWALK_XLATE : RWALK_ISSUE;
+        end else if (!stale && leaf_found) begin
+          case (descent_q)
+            DESCENT_MAIN: begin
+              // A range past the 36-bit VPN space cannot be held
+              if (result_span_q.limit[PN_W-1:VPN_W] != '0) begin
+                state_d = RWALK_IDLE;
+              end else if (stage_q == STAGE_VSG) begin
+                state_d = RWALK_GPA_ROOT;
+              end else begin
+                state_d = RWALK_FILL;
+              end
+            end
+            DESCENT_NODE: state_d = RWALK_XLATE;
+            default: state_d = RWALK_BOUNDS;
+          endcase
+        end
+      end
+      RWALK_XLATE: begin
+        if (stale || (!vs_node_covered && vs_node_page[PPN_W-1:PN_W] != '0)) begin
+          state_d = RWALK_IDLE;
+        end else begin
+          state_d   = RWALK_ISSUE;
+          descent_d = vs_node_covered ? DESCENT_MAIN : DESCENT_NODE;
+        end
+      end
+      RWALK_GPA_ROOT: begin
+        if (stale || vs_node_page[PPN_W-1:PN_W] != '0) begin
+          state_d = RWALK_IDLE;
+        end else begin
+          state_d   = RWALK_ISSUE;
+          descent_d = DESCENT_FINAL;
+        end
+      end
+      RWALK_BOUNDS: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
+      RWALK_CLIP: state_d = stale ? RWALK_IDLE : RWALK_FILL;
+      RWALK_FILL: begin
+        if (stale || !fill_ctx_valid || rtlb_rwalk_fill_ready) state_d = RWALK_IDLE;
+      end
+      default: state_d = RWALK_IDLE;
+    endcase
+  end
+
+  assign g_search_start = state_q inside {RWALK_XLATE, RWALK_GPA_ROOT} &&
+      state_d == RWALK_ISSUE && descent_d != DESCENT_MAIN;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= RWALK_IDLE;
+      descent_q <= DESCENT_MAIN;
+      stage_q   <= STAGE_S;
+      error_q   <= '0;
+    end else begin
+      state_q   <= state_d;
+      descent_q <= descent_d;
+      error_q   <= error_d;
+      if (start) stage_q <= walker_rwalk_trigger.stage;
+    end
+  end
+
+  // Depth of the main search and of the current G search
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      depth_main_q <= '0;
+      depth_g_q <= '0;
+    end else begin
+      if (start) begin
+        depth_main_q <= '0;
+      end else if (state_q == RWALK_DECIDE && descend && descent_q == DESCENT_MAIN) begin
+        depth_main_q <= depth_main_q + 1'b1;
+      end
+      if (g_search_start) begin
+        depth_g_q <= '0;
+      end else if (state_q == RWALK_DECIDE && descend && descent_q != DESCENT_MAIN) begin
+        depth_g_q <= depth_g_q + 1'b1;
+      end
+    end
+  end
+
+  // Node address on the AR channel
+  always_comb begin
+    req_addr_load = 1'b0;
+    req_addr_d = axi_rwalk_beat_data[PA_W-1:6];
+    if (start) begin
+      req_addr_load = 1'b1;
+      req_addr_d = start_root.node;
+    end else if (child_capture && !capture_into_vs) begin
+      req_addr_load = 1'b1;
+    end else if (state_q == RWALK_XLATE && vs_node_covered) begin
+      req_addr_load = 1'b1;
+      req_addr_d = {vs_node_page + grange_attr_q.offset, vs_node_q[5:0]};
+    end else if (g_search_start) begin
+      req_addr_load = 1'b1;
+      req_addr_d = lookup_snapshot.range_root_g.node;
+    end
+  end
+
+  cpt_clock_gate u_req_addr_gate (
+      .clk      (clk),
+      .enable   (req_addr_load),
+      .gated_clk(req_addr_clk)
+  );
+
+  always_ff @(posedge req_addr_clk) begin
+    req_addr_q <= req_addr_d;
+  end
+
+  assign rwalk_axi_req_valid = state_q == RWALK_ISSUE;
+  assign rwalk_axi_req_addr  = {req_addr_q, 6'b0};
+
+  // VS node address (a GPA), later the GPA page of the final G search
+  always_comb begin
+    vs_node_load = 1'b0;
+    vs_node_d = axi_rwalk_beat_data[PA_W-1:6];
+    if (start) begin
+      vs_node_load = 1'b1;
+      vs_node_d = lookup_snapshot.range_root_vs.node;
+    end else if (child_capture && capture_into_vs) begin
+      vs_node_load = 1'b1;
+    end else if (state_q == RWALK_DECIDE && leaf_found && descent_q == DESCENT_MAIN) begin
+      vs_node_load = 1'b1;
+      vs_node_d = {gpa_sum[PPN_W-1:0], 6'b0};
+    end
+  end
+
+  cpt_clock_gate u_vs_node_gate (
+      .clk      (clk),
+      .enable   (vs_node_load),
+      .gated_clk(vs_node_clk)
+  );
+
+  always_ff @(posedge vs_node_clk) begin
+    vs_node_q <= vs_node_d;
+  end
+
+  // The main descriptor, and the combined range after clipping
+  always_comb begin
+    result_span_load = 1'b0;
+    result_span_d = {prev_q, word_page};
+    if (descriptor_hit && descent_q == DESCENT_MAIN) begin
+      result_span_load = 1'b1;
+    end else if (state_q == RWALK_CLIP) begin
+      result_span_load = 1'b1;
+      result_span_d = {PN_W'(clip_base), PN_W'(clip_limit)};
+    end
+  end
+
+  always_comb begin
+    result_attr_load = 1'b0;
+    result_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+    if (beat_take && attr_beat && take_attr_q && descent_q == DESCENT_MAIN) begin
+      result_attr_load = 1'b1;
+    end else if (state_q == RWALK_BOUNDS) begin
+      result_attr_load = 1'b1;
+      result_attr_d = {result_attr_q.offset + grange_attr_q.offset, result_attr_q.perm};
+    end
+  end
+
+  cpt_clock_gate u_result_span_gate (
+      .clk      (clk),
+      .enable   (result_span_load),
+      .gated_clk(result_span_clk)
+  );
+
+  cpt_clock_gate u_result_attr_gate (
+      .clk      (clk),
+      .enable   (result_attr_load),
+      .gated_clk(result_attr_clk)
+  );
+
+  always_ff @(posedge result_span_clk) begin
+    result_span_q <= result_span_d;
+  end
+
+  always_ff @(posedge result_attr_clk) begin
+    result_attr_q <= result_attr_d;
+  end
+
+  // G range: the last one found, reused while it covers the VS nodes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grange_valid_q <= 1'b0;
+      gpa_carry_q <= 1'b0;
+    end else begin
+      if (start || g_search_start) begin
+        grange_valid_q <= 1'b0;
+      end else if (state_q == RWALK_DECIDE && leaf_found && descent_q != DESCENT_MAIN) begin
+        grange_valid_q <= 1'b1;
+      end
+      if (state_q == RWALK_DECIDE && descent_q == DESCENT_MAIN) gpa_carry_q <= gpa_sum[PPN_W];
+    end
+  end
+
+  // Bounds of the G range in GVA space. The GVA to GPA offset is taken as
+  // negative when page + offset wrapped, so the bounds stay exact for guests
+  // whose GPA lies below the GVA. The lower bound is at most the page and the
+  // upper bound at least the page, so a sign and a 36-bit overflow flag are
+  // all we keep beyond the low bits.
+  assign vs_offset_wide = {gpa_carry_q, gpa_carry_q, result_attr_q.offset};
+  assign low_wide = WIDE_W'(grange_span_q.base) - vs_offset_wide;
+  assign high_wide = WIDE_W'(grange_span_q.limit) - vs_offset_wide;
+
+  always_comb begin
+    grange_span_load = 1'b0;
+    grange_span_d = {prev_q, word_page};
+    if (descriptor_hit && descent_q != DESCENT_MAIN) begin
+      grange_span_load = 1'b1;
+    end else if (state_q == RWALK_BOUNDS) begin
+      grange_span_load = 1'b1;
+      grange_span_d.base = {1'b0, low_wide[WIDE_W-1], low_wide[VPN_W-1:0]};
+      grange_span_d.limit = {1'b0, high_wide[WIDE_W-1:VPN_W] != '0, high_wide[VPN_W-1:0]};
+    end
+  end
+
+  assign grange_attr_load = beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN;
+
+  cpt_clock_gate u_grange_span_gate (
+      .clk      (clk),
+      .enable   (grange_span_load),
+      .gated_clk(grange_span_clk)
+  );
+
+  cpt_clock_gate u_grange_attr_gate (
+      .clk      (clk),
+      .enable   (grange_attr_load),
+      .gated_clk(grange_attr_clk)
+  );
+
+  always_ff @(posedge grange_span_clk) begin
+    grange_span_q <= grange_span_d;
+  end
+
+  always_ff @(posedge grange_attr_clk) begin
+    grange_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+  end
+
+  // Intersection with the VS descriptor
+  always_comb begin
+    clip_base = grange_span_q.base[VPN_W-1:0];
+    if (grange_span_q.base[VPN_W] || clip_base < result_span_q.base[VPN_W-1:0]) begin
+      clip_base = result_span_q.base[VPN_W-1:0];
+    end
+    clip_limit = grange_span_q.limit[VPN_W-1:0];
+    if (grange_span_q.limit[VPN_W] || clip_limit > result_span_q.limit[VPN_W-1:0]) begin
+      clip_limit = result_span_q.limit[VPN_W-1:0];
+    end
+  end
+
+  // Fill
+  assign fill_virtual = stage_q != STAGE_S;
+  assign fill_ctx_valid = ctx_cur_valid[fill_virtual];
+  assign rwalk_rtlb_fill_valid = state_q == RWALK_FILL && fill_ctx_valid && !stale;
+
+  always_comb begin
+    rwalk_rtlb_fill.valid = 1'b1;
+    rwalk_rtlb_fill.stage = stage_q;
+    rwalk_rtlb_fill.ctx = ctx_cur_idx[fill_virtual];
+    rwalk_rtlb_fill.base = result_span_q.base[VPN_W-1:0];
+    rwalk_rtlb_fill.limit = result_span_q.limit[VPN_W-1:0];
+    rwalk_rtlb_fill.offset = result_attr_q.offset;
+    rwalk_rtlb_fill.perm_s1 = stage_q == STAGE_G ? '0 : result_attr_q.perm;
+    case (stage_q)
+      STAGE_G:   rwalk_rtlb_fill.perm_g = result_attr_q.perm;
+      STAGE_VSG: rwalk_rtlb_fill.perm_g = grange_attr_q.perm;
+      default:   rwalk_rtlb_fill.perm_g = '0;
+    endcase
+  end
+
+  assign rwalk_lookup_idle = state_q == RWALK_IDLE;
+  assign rwalk_regs_error  = error_q;
+
+endmodule

@@ -5,20 +5,10 @@
 // then the top ties their outputs off and leaves the inputs open.
 
 // Unit outputs for the shootdown engine, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_epoch'"
 
 // Shootdown busy flag: the registers take in-flight status from the ring node
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_busy'"
 
-// Unit outputs for the range walker, not yet built
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'rtlb_rwalk_fill_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'walker_rwalk_trigger'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_req_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_valid'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_data'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_last'"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'axi_rwalk_beat_err'"
 
 // Package parameters
 // The package holds the widths and codes of every unit, built or not, and

@@ -382,12 +382,30 @@ module cpt_top
       .rtlb_sd_inv_done       (rtlb_sd_inv_done)
   );
 
-  // Range walker not built: idle, never reads, never fills
-  assign rwalk_lookup_idle = 1'b1;
-  assign rwalk_axi_req_valid = 1'b0;
-  assign rwalk_axi_req_addr = '0;
-  assign rwalk_rtlb_fill_valid = 1'b0;
-  assign rwalk_rtlb_fill = '0;
+  // Range walker
+  cpt_range_walker u_range_walker (
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .lookup_snapshot           (lookup_snapshot),
+      .ctx_cur_valid             (ctx_cur_valid),
+      .ctx_cur_idx               (ctx_cur_idx),
+      .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
+      .walker_rwalk_trigger      (walker_rwalk_trigger),
+      .walker_epoch              (walker_epoch),
+      .sd_walker_bump            (sd_walker_bump),
+      .rwalk_axi_req_valid       (rwalk_axi_req_valid),
+      .axi_rwalk_req_ready       (axi_rwalk_req_ready),
+      .rwalk_axi_req_addr        (rwalk_axi_req_addr),
+      .axi_rwalk_beat_valid      (axi_rwalk_beat_valid),
+      .axi_rwalk_beat_data       (axi_rwalk_beat_data),
+      .axi_rwalk_beat_last       (axi_rwalk_beat_last),
+      .axi_rwalk_beat_err        (axi_rwalk_beat_err),
+      .rwalk_rtlb_fill_valid     (rwalk_rtlb_fill_valid),
+      .rtlb_rwalk_fill_ready     (rtlb_rwalk_fill_ready),
+      .rwalk_rtlb_fill           (rwalk_rtlb_fill),
+      .rwalk_lookup_idle         (rwalk_lookup_idle),
+      .rwalk_regs_error          (rwalk_regs_error)
+  );
 
   // Shootdown engine
   cpt_shootdown u_shootdown (
@@ -491,8 +509,5 @@ module cpt_top
       .ring_regs_error        (ring_regs_error),
       .irq                    (irq)
   );
-
-  // Range walker not built: no range-table errors
-  assign rwalk_regs_error = '0;
 
 endmodule

@@ -46,6 +46,7 @@ module tb_axi_slave
 
   // Statistics
   int unsigned     reads;
+  int unsigned     bursts;
   int unsigned     beats;
   int unsigned     error_beats;
   int unsigned     reordered_beats;
@@ -74,6 +75,7 @@ module tb_axi_slave
     end
     ar_count = 0;
     reads = 0;
+    bursts = 0;
     beats = 0;
     error_beats = 0;
     reordered_beats = 0;
@@ -167,7 +169,9 @@ module tb_axi_slave
         owed_beat[id] = 0;
         owed_due[id] = cycle + rand_range(latency_min, latency_max);
         owed_order[id] = ar_count++;
-        reads++;
+        // Page walks read one PTE at a time; range-table nodes come as bursts
+        if (arlen == 0) reads++;
+        else bursts++;
         address = longint'(araddr);
         reads_at[address] = reads_of(address) + 1;
       end

@@ -109,7 +109,7 @@ module cpt_axi_read_checker
 
   // AR channel
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     axi_arvalid && !axi_arready |=>
       axi_arvalid && $stable(
       axi_arid
@@ -120,28 +120,31 @@ module cpt_axi_read_checker
   ));
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     axi_arvalid |-> axi_arsize == 3'd3 && axi_arburst == 2'b01 && axi_arprot == 3'b001 &&
       axi_arcache == 4'b1111);
 
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     axi_arvalid |-> (axi_arlen == 8'd0 && axi_araddr[2:0] == '0) ||
       (axi_arlen == 8'd7 && axi_araddr[5:0] == '0));
 
   a_one_per_id :
-  assert property (@(posedge clk) disable iff (!link_up_q) ar_fire |-> !owed_q[axi_arid]);
+  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n) ar_fire |-> !owed_q[axi_arid]);
 
   // R channel
   a_r_owed :
-  assert property (@(posedge clk) disable iff (!link_up_q) r_fire |-> owed_q[axi_rid]);
+  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n) r_fire |-> owed_q[axi_rid]);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!link_up_q)
+  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n)
     r_fire |-> axi_rlast == (burst_q[axi_rid] ? beats_q[axi_rid] == 3'd7 : 1'b1));
 
   // Out of reset from the first clock edge after release. Assertions are
   // disabled through these flops, so that the resets stay asynchronous nets.
+  // The disables also name the reset itself. From a random start with the
+  // synchronized reset already low, this flop sees no reset edge and keeps its
+  // start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_up_q <= 1'b0;
@@ -186,7 +189,7 @@ module cpt_axi_read_checker
 
   // Requesters
   a_walker_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     walker_axi_req_valid && !axi_walker_req_ready |=>
       walker_axi_req_valid && $stable(
       walker_axi_req_walk
@@ -195,38 +198,38 @@ module cpt_axi_read_checker
   ));
 
   a_rwalk_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_axi_req_valid && !axi_rwalk_req_ready |=>
       rwalk_axi_req_valid && $stable(
       rwalk_axi_req_addr
   ));
 
   a_walks_first :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     range_take |-> !walker_axi_req_valid && !(&walker_axi_active) && !range_busy_q);
 
   // Routing: one registered beat, to the ID's owner
   a_walker_route :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     axi_walker_resp_valid |->
       delivered_q && !delivered_range_q && delivered_walk_q == axi_walker_resp_walk &&
       delivered_last_q);
 
   a_range_route :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     axi_rwalk_beat_valid |->
       delivered_q && delivered_range_q && axi_rwalk_beat_last == delivered_last_q);
 
   a_one_beat :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     !(axi_walker_resp_valid && axi_rwalk_beat_valid));
 
   c_orphan_drop :
-  cover property (@(posedge clk) disable iff (!up_q)
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
     r_fire ##1 !axi_walker_resp_valid && !axi_rwalk_beat_valid);
 
   c_interleave :
-  cover property (@(posedge clk) disable iff (!up_q) r_fire && !axi_rlast ##1 r_fire && $changed(
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) r_fire && !axi_rlast ##1 r_fire && $changed(
       axi_rid
   ));
 

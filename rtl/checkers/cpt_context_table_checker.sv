@@ -44,6 +44,9 @@ module cpt_context_table_checker
   // which the design's flops were still held.
   logic checking_q;
 
+  // The disables also name the reset itself. From a random start with the
+  // synchronized reset already low, this flop sees no reset edge and keeps its
+  // start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -93,7 +96,7 @@ module cpt_context_table_checker
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_entry
     for (genvar j = i + 1; j < NUM_CTX; j++) begin : g_other
       a_unique :
-      assert property (@(posedge clk) disable iff (!checking_q)
+      assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
           !(entry_valid_q[i] && entry_valid_q[j] && entry_q[i] == entry_q[j]))
       else note_failure("a_unique");
     end
@@ -101,7 +104,7 @@ module cpt_context_table_checker
 
   // Current contexts are never evicted
   a_evict_not_current :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       ctx_evict_valid |-> entry_q[ctx_evict_idx] != current_key[0] &&
       entry_q[ctx_evict_idx] != current_key[1])
   else note_failure("a_evict_not_current");
@@ -110,7 +113,7 @@ module cpt_context_table_checker
   // is full. Without a fill's allocation, the table allocates a missing current
   // context itself.
   a_evict_needed :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       ctx_evict_valid |->
       (alloc_valid ? alloc_match == '0 : |current_missing) && &entry_valid_q &&
       ctx_evict_idx == ctx_alloc_idx)
@@ -118,7 +121,7 @@ module cpt_context_table_checker
 
   for (genvar v = 0; v < 2; v++) begin : g_own_alloc
     a_own_alloc :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
         !$stable(
         lookup_snapshot
@@ -127,26 +130,26 @@ module cpt_context_table_checker
   end
 
   a_own_alloc_quiet :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       !alloc_valid && current_missing == '0 |=> $stable(
       entry_valid_q
   ))
   else note_failure("a_own_alloc_quiet");
 
   a_no_evict_with_room :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       alloc_valid && alloc_match == '0 && !(&entry_valid_q) |->
       !ctx_evict_valid && !entry_valid_q[ctx_alloc_idx])
   else note_failure("a_no_evict_with_room");
 
   // A known context keeps its index
   a_alloc_hit :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       alloc_valid && alloc_match != '0 |-> alloc_match[ctx_alloc_idx] && !ctx_evict_valid)
   else note_failure("a_alloc_hit");
 
   a_alloc_written :
-  assert property (@(posedge clk) disable iff (!checking_q) alloc_valid |=> entry_valid_q[$past(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) alloc_valid |=> entry_valid_q[$past(
       ctx_alloc_idx
   )] && entry_q[$past(
       ctx_alloc_idx
@@ -170,17 +173,17 @@ module cpt_context_table_checker
 
   for (genvar v = 0; v < 2; v++) begin : g_current
     a_current_valid :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         settled |-> ctx_cur_valid[v] == (|current_match[v]))
     else note_failure("a_current_valid");
 
     a_current_index :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         settled && ctx_cur_valid[v] |-> current_match[v][ctx_cur_idx[v]])
     else note_failure("a_current_index");
 
     a_current_vm_mask :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         settled |-> ctx_cur_vm_mask[v] == current_vm_match[v])
     else note_failure("a_current_vm_mask");
   end

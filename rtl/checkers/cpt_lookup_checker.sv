@@ -57,6 +57,9 @@ module cpt_lookup_checker
   // which the design's flops were still held.
   logic checking_q;
 
+  // The disables also name the reset itself. From a random start with the
+  // synchronized reset already low, this flop sees no reset edge and keeps its
+  // start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       checking_q <= 1'b0;
@@ -143,7 +146,7 @@ module cpt_lookup_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // L1 request handshake, as the front end expects it
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         l1_req_valid[p] && !l1_req_ready[p] |=> l1_req_valid[p] && $stable(
         l1_req[p]
     ))
@@ -151,7 +154,7 @@ module cpt_lookup_checker
 
     // L1 response handshake
     a_resp_stable :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         l1_resp_valid[p] && !l1_resp_ready[p] |=> l1_resp_valid[p] && $stable(
         l1_resp[p]
     ))
@@ -159,68 +162,68 @@ module cpt_lookup_checker
 
     // The response register holds a sending slot of its own port
     a_resp_slot :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         l1_resp_valid[p] |->
         slot_state_q[resp_slot_q[p]] == SLOT_SEND && slot_port_q[resp_slot_q[p]] == 1'(p))
     else note_failure("a_resp_slot");
 
     // One response per accepted request, with its tag
     a_resp_owed :
-    assert property (@(posedge clk) disable iff (!checking_q)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         resp_done[p] |-> owed_q[resp_slot_q[p]] && owed_tag_q[resp_slot_q[p]] == l1_resp[p].tag)
     else note_failure("a_resp_owed");
   end
 
   // Acceptance
   a_one_accept :
-  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(accept))
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $onehot0(accept))
   else note_failure("a_one_accept");
 
   a_accept_open :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       |accept |-> !sd_lookup_hold && !ptlb_lookup_block && !(&slot_busy) && snapshot_valid_q &&
       !ctx_changed_q)
   else note_failure("a_accept_open");
 
   a_accept_pipe :
-  assert property (@(posedge clk) disable iff (!checking_q) |accept |=> valid_s1_q ##1 valid_s2_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) |accept |=> valid_s1_q ##1 valid_s2_q)
   else note_failure("a_accept_pipe");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!checking_q) $onehot0(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $onehot0(
       slot_alloc
   ) && (|slot_alloc) == (|accept) && (slot_alloc & owed_q) == '0)
   else note_failure("a_alloc_free");
 
   // Slot accounting
   a_owed_busy :
-  assert property (@(posedge clk) disable iff (!checking_q) owed_q == slot_busy)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) owed_q == slot_busy)
   else note_failure("a_owed_busy");
 
   a_send_in_register :
-  assert property (@(posedge clk) disable iff (!checking_q) slot_send == slot_in_resp_reg)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_send == slot_in_resp_reg)
   else note_failure("a_send_in_register");
 
   a_resp_pending :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_sd_resp_pending == (slot_send | slot_waiting))
   else note_failure("a_resp_pending");
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
     a_state_legal :
-    assert property (@(posedge clk) disable iff (!checking_q) slot_state_q[i] <= SLOT_SEND)
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_state_q[i] <= SLOT_SEND)
     else note_failure("a_state_legal");
   end
 
   a_pipe_slots :
-  assert property (@(posedge clk) disable iff (!checking_q) $countones(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $countones(
       slot_pipe
   ) == 32'(valid_s1_q) + 32'(valid_s2_q))
   else note_failure("a_pipe_slots");
 
   // Walker handshake
   a_walker_req_stable :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_walker_req_valid && !walker_lookup_req_ready |=>
       lookup_walker_req_valid && $stable(
       lookup_walker_req
@@ -228,39 +231,39 @@ module cpt_lookup_checker
   else note_failure("a_walker_req_stable");
 
   a_walker_req_slot :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_walker_req_valid == (|slot_miss) &&
       (!lookup_walker_req_valid || slot_miss[lookup_walker_req.slot]))
   else note_failure("a_walker_req_slot");
 
   a_walker_ans_slots :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       walker_lookup_ans_valid |->
       walker_lookup_ans_slots != '0 && (walker_lookup_ans_slots & ~slot_walk) == '0)
   else note_failure("a_walker_ans_slots");
 
   // Snapshot
   a_snapshot_quiet :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |->
       !(|slot_busy) && !valid_s1_q && !valid_s2_q && walker_lookup_idle && rwalk_lookup_idle)
   else note_failure("a_snapshot_quiet");
 
   a_snapshot_loaded :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == $past(
       ctx_in
   ))
   else note_failure("a_snapshot_loaded");
 
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!checking_q) !lookup_snapshot_load |=> $stable(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) !lookup_snapshot_load |=> $stable(
       snapshot_q
   ))
   else note_failure("a_snapshot_held");
 
   a_snapshot_load_single :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |=> !lookup_snapshot_load)
   else note_failure("a_snapshot_load_single");
 
@@ -268,14 +271,14 @@ module cpt_lookup_checker
   // checking_q is taken as a sampled value, because the flag holds its reset
   // value at the release edge.
   a_ctx_changed :
-  assert property (@(posedge clk) disable iff (!checking_q) checking_q |-> ctx_changed_q == ($past(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == ($past(
       ctx_in
   ) != snapshot_q))
   else note_failure("a_ctx_changed");
 
   // A request is translated with the ctx of the cycle before its acceptance
   a_accept_context :
-  assert property (@(posedge clk) disable iff (!checking_q)
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       |accept |-> snapshot_valid_q && snapshot_q == $past(
       ctx_in
   ))

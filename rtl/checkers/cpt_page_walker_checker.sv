@@ -136,6 +136,9 @@ module cpt_page_walker_checker
 
   // Out of reset from the first clock edge after release. Assertions are
   // disabled through this flop, so that the reset stays an asynchronous net.
+  // The disables also name the reset itself. From a random start with the
+  // synchronized reset already low, this flop sees no reset edge and keeps its
+  // start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_q <= 1'b0;
@@ -211,14 +214,14 @@ module cpt_page_walker_checker
 
   // Handshakes
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     lookup_walker_req_valid && !walker_lookup_req_ready |=>
       lookup_walker_req_valid && $stable(
       lookup_walker_req
   ));
 
   a_axi_req_stable :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_axi_req_valid && !axi_walker_req_ready |=>
       walker_axi_req_valid && $stable(
       walker_axi_req_walk
@@ -227,12 +230,12 @@ module cpt_page_walker_checker
   ));
 
   a_axi_req_aligned :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_axi_req_valid |-> walker_axi_req_addr[2:0] == 3'b000);
 
   // A waiting fill is withdrawn only by a bump, which makes it stale
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_ptlb_fill_valid && !ptlb_walker_fill_ready |=>
       (walker_ptlb_fill_valid && $stable(
       walker_ptlb_fill
@@ -240,47 +243,47 @@ module cpt_page_walker_checker
 
   // Epoch rule: no fill with an old epoch, none in a bump cycle
   a_fill_epoch :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_ptlb_fill_valid |-> walker_ptlb_fill.epoch == walker_epoch && !sd_walker_bump);
 
   a_fill_not_old :
-  assert property (@(posedge clk) disable iff (!up_q) fill_fire |-> !fill_old_q);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) fill_fire |-> !fill_old_q);
 
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (!up_q) ##1 walker_epoch == $past(
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) ##1 walker_epoch == $past(
       walker_epoch
   ) + EPOCH_W'($past(
       sd_walker_bump
   )));
 
   a_trigger :
-  assert property (@(posedge clk) disable iff (!up_q) walker_rwalk_trigger_valid == fill_fire);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) walker_rwalk_trigger_valid == fill_fire);
 
   // One read outstanding per walk
   a_one_read :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     axi_fire |-> !outstanding_q[walker_axi_req_walk]);
 
   a_resp_owed :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     axi_walker_resp_valid |-> outstanding_q[axi_walker_resp_walk]);
 
   // A marked walk never answers, also not in the mark's own cycle
   a_marked_silent :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_lookup_ans_valid |-> !marked_q[event_walk] && !covered_now[event_walk]);
 
   // Slot bookkeeping
   a_slot_new :
-  assert property (@(posedge clk) disable iff (!up_q) req_fire |-> (attached_q & req_bit) == '0);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) req_fire |-> (attached_q & req_bit) == '0);
 
   a_ans_slots :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_lookup_ans_valid |-> walker_lookup_ans_slots != '0 &&
       (walker_lookup_ans_slots & ~attached_q) == '0);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     walker_lookup_idle |-> walker_axi_active == '0 && !walker_ptlb_fill_valid);
 
   // A flop that starts in a random state and only sees rst_n at its first
@@ -299,96 +302,96 @@ module cpt_page_walker_checker
   // Read bound per attempt, and no epoch wrap inside an attempt
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
     a_read_bound :
-    assert property (@(posedge clk) disable iff (!up_q)
+    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
       walk_state[w] != STATE_IDLE |->
         reads_q[w] <= ((xlate_e'(walk_xlate[w]) inside {XLATE_S, XLATE_VS}) ?
                        READ_COUNT_W'(READS_SINGLE) : READ_COUNT_W'(READS_NESTED)));
 
     a_no_wrap :
-    assert property (@(posedge clk) disable iff (!up_q)
+    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
       sd_walker_bump && (walk_state[w] inside {STATE_ISSUE, STATE_WAIT}) |->
         walker_epoch + 1'b1 != walk_epoch[w]);
 
     c_restart :
-    cover property (@(posedge clk) disable iff (!up_q)
+    cover property (@(posedge clk) disable iff (!up_q || !rst_n)
       event_valid && !event_start && event_walk == WALK_W'(w) && covered_now[w]);
   end
 
   // Walk-cache use. A slot waits in the probe state for exactly the cycle of
   // its result, and a probe or fill never happens without a current context.
   a_probe_state :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     event_probe |=> probe_valid_q && walk_state[probe_walk_q] == STATE_PROBE);
 
   a_probe_one_cycle :
-  assert property (@(posedge clk) disable iff (!up_q) probe_valid_q |=> walk_state[$past(
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q |=> walk_state[$past(
       probe_walk_q
   )] != STATE_PROBE);
 
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_probe_owned
     a_probe_state_owned :
-    assert property (@(posedge clk) disable iff (!up_q)
+    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
       walk_state[w] == STATE_PROBE |-> probe_valid_q && probe_walk_q == WALK_W'(w));
 
     // A walk that starts again after a restart begins a new attempt
     c_second_attempt :
-    cover property (@(posedge clk) disable iff (!up_q)
+    cover property (@(posedge clk) disable iff (!up_q || !rst_n)
       event_valid && event_start && event_walk == WALK_W'(w) && attempts_q[w] != '0);
   end
 
   a_probe_no_event :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     probe_valid_q && event_valid |-> event_walk != probe_walk_q);
 
   a_lookup_context :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     (s1_lookup_valid || g_lookup_valid || s1_fill_valid || g_fill_valid) |-> event_ctx_valid);
 
   a_lookup_from_event :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     (s1_lookup_valid || g_lookup_valid) |-> event_valid && step_issue);
 
   // Fills only from a walk of the current epoch, and never in a bump cycle
   a_fill_current :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |->
       event_valid && !event_start && !sd_walker_bump && event_epoch == walker_epoch);
 
   a_wc_fill_not_old :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |-> !attempt_old_q[event_walk]);
 
   // A replayed G-stage leaf never comes with a read return, and only S1 and
   // VS walks start from the stage-1 cache without a G-stage translation
   a_replay_event :
-  assert property (@(posedge clk) disable iff (!up_q)
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     event_replay |-> !axi_walker_resp_valid && walk_state[event_walk] == STATE_REPLAY);
 
   a_replay_no_start :
-  assert property (@(posedge clk) disable iff (!up_q) !(event_replay && event_start));
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) !(event_replay && event_start));
 
   c_s1_hit :
-  cover property (@(posedge clk) disable iff (!up_q) probe_s1_hit);
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_s1_hit);
 
   c_g_hit :
-  cover property (@(posedge clk) disable iff (!up_q) probe_g_hit);
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_g_hit);
 
   c_replay :
-  cover property (@(posedge clk) disable iff (!up_q) event_replay);
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) event_replay);
 
   // The mark meets the answer in the same cycle
   c_mark_at_answer :
-  cover property (@(posedge clk) disable iff (!up_q)
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
     event_valid && !event_start && !step_issue && covered_now[event_walk] &&
       !marked_q[event_walk]);
 
   c_join :
-  cover property (@(posedge clk) disable iff (!up_q) walker_lookup_ans_valid && !$onehot(
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) walker_lookup_ans_valid && !$onehot(
       walker_lookup_ans_slots
   ));
 
   c_fill_withdrawn :
-  cover property (@(posedge clk) disable iff (!up_q) $past(
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) $past(
       walker_ptlb_fill_valid && !ptlb_walker_fill_ready
   ) && !walker_ptlb_fill_valid);
 

@@ -46,6 +46,9 @@ module cpt_range_walker_checker
   end
 
   // Burst bookkeeping and the epoch of the running search
+  // The disables also name the reset itself. From a random start with the
+  // synchronized reset already low, this flop sees no reset edge and keeps its
+  // start value until the first clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_up_q <= 1'b0;
@@ -73,40 +76,40 @@ module cpt_range_walker_checker
 
   // One burst at a time, each drained to its eighth beat
   a_one_burst :
-  assert property (@(posedge clk) disable iff (!core_up_q) req_fire |-> !burst_open_q);
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) req_fire |-> !burst_open_q);
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!core_up_q) axi_rwalk_beat_valid |-> burst_open_q);
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) axi_rwalk_beat_valid |-> burst_open_q);
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     axi_rwalk_beat_valid |-> axi_rwalk_beat_last == (beat_count_q == 3'd7));
 
   a_drained :
-  assert property (@(posedge clk) disable iff (!core_up_q) burst_open_q |-> !rwalk_lookup_idle);
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) burst_open_q |-> !rwalk_lookup_idle);
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_axi_req_valid && !axi_rwalk_req_ready |=> rwalk_axi_req_valid && $stable(
       rwalk_axi_req_addr
   ));
 
   a_req_aligned :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_axi_req_valid |-> rwalk_axi_req_addr[5:0] == '0);
 
   // Fills
   a_fill_fresh :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |-> !search_stale_q && !sd_walker_bump && walker_epoch == search_epoch_q);
 
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |-> rwalk_rtlb_fill.valid && rwalk_rtlb_fill.base <= rwalk_rtlb_fill.limit);
 
   // A fill is withdrawn only because its search went stale
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && !rtlb_rwalk_fill_ready |=>
       (rwalk_rtlb_fill_valid && $stable(
       rwalk_rtlb_fill
@@ -114,32 +117,32 @@ module cpt_range_walker_checker
 
   // Error pulses
   a_error_onehot :
-  assert property (@(posedge clk) disable iff (!core_up_q) $onehot0(rwalk_regs_error));
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) $onehot0(rwalk_regs_error));
 
   a_error_pulse :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_regs_error != '0 |=> rwalk_regs_error == '0);
 
   a_error_fresh :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_regs_error != '0 |-> !search_stale_q);
 
   // Idle and start
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_lookup_idle |-> !rwalk_rtlb_fill_valid && !rwalk_axi_req_valid && !burst_open_q);
 
   a_trigger_starts :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_lookup_idle && walker_rwalk_trigger_valid && trigger_starts |=> !rwalk_lookup_idle);
 
   a_trigger_ignored :
-  assert property (@(posedge clk) disable iff (!core_up_q)
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_lookup_idle && !(walker_rwalk_trigger_valid && trigger_starts) |=> rwalk_lookup_idle);
 
   // The front end loads no snapshot while a search runs
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!core_up_q) !rwalk_lookup_idle |-> $stable(
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) !rwalk_lookup_idle |-> $stable(
       lookup_snapshot
   ));
 
@@ -153,18 +156,18 @@ module cpt_range_walker_checker
     !rwalk_axi_req_valid && !rwalk_rtlb_fill_valid && rwalk_regs_error == '0 && rwalk_lookup_idle);
 
   c_fill_vsg :
-  cover property (@(posedge clk) disable iff (!core_up_q)
+  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready && rwalk_rtlb_fill.stage == STAGE_VSG);
 
   c_fill_withdrawn :
-  cover property (@(posedge clk) disable iff (!core_up_q)
+  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && !rtlb_rwalk_fill_ready ##1 !rwalk_rtlb_fill_valid);
 
   c_error_axi :
-  cover property (@(posedge clk) disable iff (!core_up_q) rwalk_regs_error[1]);
+  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n) rwalk_regs_error[1]);
 
   c_error_depth :
-  cover property (@(posedge clk) disable iff (!core_up_q) rwalk_regs_error[2]);
+  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n) rwalk_regs_error[2]);
 
 endmodule
 

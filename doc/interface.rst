@@ -683,7 +683,11 @@ A range table is a B-tree of 64-byte nodes, each read as one aligned eight-beat 
    * - 1 to 6, leaf
      - descriptor d in words 1+3d to 3+3d: base page [37:0], inclusive limit page [37:0], and a word with the PPN offset in [43:0] and the permission bits D A G U X W R in [62:56]
 
-A page P inside a descriptor translates to PPN = (P + offset) mod 2^44. A node with the valid bit clear, a count out of range, unsorted keys, a limit below the base or any reserved bit set is malformed. A malformed node, an AXI error in any beat, or a tree deeper than eight levels ends the search without a fill and sets the matching ERROR bit. A search that finds no descriptor ends without a fill and without an error. The range table must agree with the page tables, which is the software's duty: a range entry only serves later lookups.
+An internal node's child index is the number of its keys that are at or below the page, so child 0 covers pages below key 0 and child ``count`` covers pages at or above the last key. Unused keys, children and descriptor words are ignored. Reserved bits are header bits 63:4, key and page-word bits 63:38, child-address bits 63:56 and 5:0, and attribute-word bits 63 and 55:44. Descriptors of one leaf need not be sorted, and the first one that contains the page is used.
+
+A page P inside a descriptor translates to PPN = (P + offset) mod 2^44. A node with the valid bit clear, a count out of range, unsorted keys, a limit below the base or any reserved bit set is malformed. A malformed node, an AXI error in any beat, or a tree deeper than eight levels ends the search without a fill and sets the matching ERROR bit. A search that finds no descriptor ends without a fill and without an error. An AXI error ranks above a malformed node, which ranks above a tree that is too deep (the eighth node of one table search is internal). A search that a shootdown made stale reports no error and fills nothing.
+
+Under VS+G the range walker searches the VS table for the GVA page, translating every VS node address through a G range found in the G table (it reuses the last G range while that covers the node, and a node address that no G range covers ends the search without a fill or error). With the VS descriptor (base1, limit1, o1) the GPA page is page + o1, and a search of the G table for that GPA gives (base2, limit2, o2). The fill is the intersection of the two in GVA space with offset o1 + o2 and both descriptors' permission bits. The G range that translates a VS node address is not checked for permissions. A range fill needs an index for its context, so no range fill is made while the current context has none yet. Range entries hold VPNs below 2^36, so a descriptor with a limit at or above 2^36 in an S, VS or G-only search gives no fill. The range table must agree with the page tables, which is the software's duty: a range entry only serves later lookups.
 
 Where requests meet
 -------------------

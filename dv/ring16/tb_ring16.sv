@@ -1012,6 +1012,32 @@ module tb_ring16;
     end
   endtask
 
+  // Wait for a marker of a node on a link; its number is checked against the expected one,
+  // and the test goes on with the number seen so that later steps still run
+  task automatic wait_marker(int link, int initiator, int expected, longint unsigned limit,
+                             output int seen);
+    longint unsigned start = cycle;
+    seen = -1;
+    forever begin
+      @(posedge clk);
+      if (ring_out_valid[link] === 1'b1 && ring_out_ready[link] && ring_out_start[link] &&
+          header_op(ring_out_flit[link]) == 0 &&
+          header_initiator(ring_out_flit[link]) == initiator) begin
+        seen = header_seq(ring_out_flit[link]);
+        if (expected >= 0 && seen != expected) begin
+          fail($sformatf("link %0d: marker of node %0d carries number %0d, expected %0d", link,
+                         initiator, seen, expected));
+        end
+        return;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("link %0d: no marker of node %0d within %0d cycles", link, initiator,
+                       limit));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_cycles(int unsigned count);
     repeat (count) @(posedge clk);
   endtask
@@ -1233,6 +1259,7 @@ module tb_ring16;
     int tags[NODES];
     int unsigned error_value;
     int initiator = (victim + NODES - 3) % NODES;
+    int marker;
     bit seen;
     for (int n = 0; n < NODES; n++) set_timeout(n, 30000);
     push_scan(initiator, 1, tags[0]);
@@ -1245,7 +1272,7 @@ module tb_ring16;
     wait_cycles(30);
     reset_node(victim, 12);
     link_hold[victim] = 0;
-    wait_header(victim, 0, victim, 0, 2000);
+    wait_marker(victim, victim, 0, 2000, marker);
     wait_error((victim + 1) % NODES, ERROR_RING_PARTIAL, 2000);
     wait_purged(victim, 40000);
     drain_all(1, 120000);
@@ -1310,6 +1337,9 @@ module tb_ring16;
   task automatic stale_marker();
     int tag_a;
     int tag_b;
+    int first_marker;
+    int second_marker;
+    int third_marker;
     int unsigned status;
     int unsigned value;
     longint unsigned start;
@@ -1317,21 +1347,21 @@ module tb_ring16;
     @(negedge clk);
     link_hold[NODES - 1] = 1;
     fork
-      wait_header(0, 0, 0, 0, 2000);
+      wait_marker(0, 0, 0, 2000, first_marker);
       begin
         reset_node(0, 6);
         wait_cycles(3);
         set_timeout(0, 600);
       end
     join
-    wait_header(0, 0, 0, 1, 4000);
+    wait_marker(0, 0, first_marker + 1, 4000, second_marker);
     push_scan(0, 1, tag_a);
     link_hold[NODES - 1] = 0;
-    wait_header(NODES - 1, 0, 0, 0, 4000);
+    wait_header(NODES - 1, 0, 0, first_marker, 4000);
     wait_cycles(4);
     read_reg(0, REG_STATUS, status);
     if ((status & STATUS_PURGING) == 0) fail("node 0 ended its purge on a marker that was not the last");
-    wait_header(NODES - 1, 0, 0, 1, 4000);
+    wait_header(NODES - 1, 0, 0, second_marker, 4000);
     wait_purged(0, 2000);
     set_timeout(0, 0);
 
@@ -1342,7 +1372,7 @@ module tb_ring16;
     link_hold[8] = 1;
     wait_cycles(100);
     fork
-      wait_header(0, 0, 0, 0, 2000);
+      wait_marker(0, 0, 0, 2000, third_marker);
       begin
         reset_node(0, 6);
         wait_cycles(4);

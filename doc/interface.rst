@@ -659,7 +659,7 @@ At most four commands of one node are outstanding on the ring at a time, and fou
 
 A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
 
-After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since the reset. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
+After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since its last link reset (``axi_rst_n``), counting across core resets, so that a marker of an earlier incarnation can never be taken for the last one sent. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
 
 The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
 

@@ -518,6 +518,7 @@ module tb_ring16;
   logic [FLIT_W-1:0] last_header[NODES];
   longint unsigned   last_header_cycle[NODES];
   int unsigned       headers_seen[NODES];
+  int unsigned       markers_sent[NODES];
 
   function automatic void link_flit(int link, logic start, logic [FLIT_W-1:0] flit);
     if (start && flit[63:61] == 3'd0 && header_initiator(flit) == (link + 1) % NODES) begin
@@ -525,6 +526,12 @@ module tb_ring16;
                header_initiator(flit));
     end else if (start && flit[63:61] == 3'd0 && header_initiator(flit) == link) begin
       $display("cycle %0d: node %0d sends marker %0d", cycle, link, header_seq(flit));
+      // Markers are numbered from the last link reset, across core resets
+      if (header_seq(flit) != (markers_sent[link] & 32'hffff)) begin
+        fail($sformatf("node %0d sends marker %0d, expected %0d", link, header_seq(flit),
+                       markers_sent[link] & 32'hffff));
+      end
+      markers_sent[link]++;
     end
     if (start) begin
       last_header[link] = flit;
@@ -1272,7 +1279,7 @@ module tb_ring16;
     wait_cycles(30);
     reset_node(victim, 12);
     link_hold[victim] = 0;
-    wait_marker(victim, victim, 0, 2000, marker);
+    wait_marker(victim, victim, -1, 2000, marker);
     wait_error((victim + 1) % NODES, ERROR_RING_PARTIAL, 2000);
     wait_purged(victim, 40000);
     drain_all(1, 120000);
@@ -1347,7 +1354,7 @@ module tb_ring16;
     @(negedge clk);
     link_hold[NODES - 1] = 1;
     fork
-      wait_marker(0, 0, 0, 2000, first_marker);
+      wait_marker(0, 0, -1, 2000, first_marker);
       begin
         reset_node(0, 6);
         wait_cycles(3);
@@ -1372,7 +1379,7 @@ module tb_ring16;
     link_hold[8] = 1;
     wait_cycles(100);
     fork
-      wait_marker(0, 0, 0, 2000, third_marker);
+      wait_marker(0, 0, -1, 2000, third_marker);
       begin
         reset_node(0, 6);
         wait_cycles(4);

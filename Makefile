@@ -37,7 +37,7 @@ VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
 # Wall-clock limit, in seconds, of one build or one run
 RUN_LIMIT := 900
 
-.PHONY: ci check-tools lint test test-runs elab mutants targets model FORCE
+.PHONY: ci check-tools lint test test-runs elab mutants targets targets-ring model FORCE
 
 ci:
 	@rc=0; \
@@ -355,6 +355,18 @@ targets-shootdown:
 	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
 	  ! grep -q '^TARGET shootdown_cycles probe=[0-9]* scan=[0-9]* all=[0-9]*' $$log; then \
 	  echo "FAIL targets-shootdown (exit $$rc, see $$log)"; exit 1; \
+	fi
+
+targets-ring:
+	@mkdir -p $(TARGETS_DIR)
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "ring_target" { print $$2; exit }' $(RING_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/ring_target.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(RING_TB_LIST),tb_ring16,$$seed) \
+	  +test=ring_target +seed=$$seed >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
+	  ! grep -q '^TARGET ring16_cycles probe=[0-9]* scan=[0-9]*' $$log; then \
+	  echo "FAIL targets-ring (exit $$rc, see $$log)"; exit 1; \
 	fi
 
 # Synthesis

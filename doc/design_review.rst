@@ -263,3 +263,66 @@ not exist yet.
      - Ring model run ``ring_traffic`` with ``CHECK_INJECT_WAIT`` (fails, as
        expected), case dv/tests/cases/model_ring_injection_starvation.txt.
        Listed in doc/known_issues.rst.
+   * - RV-1
+     - Second review. The interface gave the L1 invalidate span as the last
+       page rounded up to a multiple of 2^27 pages, which leaves a one-page
+       fence at page 0x8000000 one page wide, so an L1 keeps a 1 GiB piece of
+       the 512 GiB leaf at page 0x8040000.
+     - data corruption (specification)
+     - The specification now sets the low 27 bits of the last page, as the
+       RTL already did.
+     - dv/unit/shootdown (widening), top-level ``l1_inv_span``.
+   * - RV-2
+     - Second review. A walk that starts after the bump could probe a walk
+       cache entry that the command is about to flush.
+     - data corruption
+     - None needed in the RTL. The caches are flushed in the cycle after the
+       bump and a probe in that cycle does not hit, and a walk probing in the
+       bump cycle is active, so the bump marks it. The architecture now says
+       so.
+     - Walk-cache checker and dv/unit/walk_cache (no hit in a flush cycle),
+       formal proof ``walker`` (no walk-cache fill from a stale walk). No test
+       targets the exact start cycle.
+   * - RV-3
+     - Second review. With three quick resets of one node, marker numbers
+       that restart at each reset can repeat, an old marker ends a later
+       purge, and an old command's return retires a new one early.
+     - data corruption
+     - Markers are numbered from the last link reset, across core resets.
+     - dv/unit/ring ``three_resets``, ring16 ``ring_reset``.
+   * - RV-4
+     - Second review. An address held on AR through a core reset is not yet
+       owed, so its ID could be given to a new walk when it is taken.
+     - data corruption
+     - The ID of an address held on AR is never free.
+     - dv/unit/page_walker (core reset with an address held on AR).
+   * - RV-5
+     - Second review. The documents disagreed on the value of COMPLETE_SEQ
+       while a failure is pending.
+     - specification
+     - It stays at the failed number minus one, everywhere.
+     - dv/unit/regs (failures and FAIL_ACK).
+   * - RV-6
+     - Second review. Several failed commands with one FAILED_SEQ.
+     - specification
+     - COMPLETE_SEQ stops below each in turn, one FAIL_ACK each.
+     - dv/unit/regs, dv/unit/ring (two failures in turn).
+   * - RV-7
+     - Second review. With TIMEOUT at its reset value of 0, a lost purge
+       marker is never sent again and the node never leaves its purge.
+     - hang
+     - Markers are sent again every 65,536 cycles while TIMEOUT is 0.
+     - dv/unit/ring ``lost_marker``.
+   * - RV-8
+     - Second review. No start rule was given for a node's own marker.
+     - specification
+     - The same rule as a local command, now stated; the RTL already
+       followed it.
+     - Ring node checker ``a_marker_start_rule``.
+   * - RV-9
+     - Second review. The 300 and 5,000-cycle figures depend on how fast the
+       L1 answers, which nothing bounds.
+     - missed target
+     - The specification states the assumption: each L1 accepts pending
+       responses and acknowledges within 16 cycles.
+     - ``make targets-shootdown``, ``make targets-ring``.

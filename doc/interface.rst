@@ -12,7 +12,7 @@ There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI 
 
 While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low, ``pready`` is low and ``irq`` is low. The one exception is ``axi_arvalid`` during a reset of ``rst_n`` alone: an address already presented stays valid until ``axi_arready``, as AXI requires, and no new address is presented. ``axi_rready`` rises in the first cycle after both synchronizers have released. No port accepts a transfer while the logic behind it is in reset. After reset the block loads its first context snapshot before it raises ``ready``, and the first request is then accepted normally and misses.
 
-``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets only the record of which AXI IDs still owe read data. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
+``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets only the record of which AXI IDs still owe read data and the count of purge markers the node has sent. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
 
 Ports
 -----
@@ -602,7 +602,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
      - TIMEOUT
      - RW
      - 0
-     - [31:0] cycles before an outstanding command fails, 0 disables
+     - [31:0] cycles before an outstanding command fails or an outstanding purge marker is sent again. 0 disables command timeouts, and markers are then sent again every 65,536 cycles
    * - 0x04C
      - ERROR
      - W1C
@@ -611,7 +611,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
 
 Writing CMD_OP pushes the staged command into a four-entry queue and gives it the next sequence number (SUBMIT_SEQ + 1, wrapping at 16 bits). The first page is the base address bits 47:12 for S and VS commands and bits 49:12 for INV_GPA. The last page is (base + length - 1) bits 49:12 for a nonzero length, saturating at the top of the address space, and equals the first page for a length of zero. INV_ASID, INV_VMID and INV_ALL ignore base and length.
 
-COMPLETE_SEQ advances in order. When a command returns while an older one of this node is still outstanding, the older one is retired as failed first. A command also fails when it has not returned within TIMEOUT cycles. A failed command sets FAILED_SEQ, STATUS bit 6 and IRQ_STATUS bit 1, and COMPLETE_SEQ stays below it (at the failed number minus one) until software writes FAIL_ACK. Software therefore never sees a lost command as done. Its late return is dropped by sequence number. When several commands have failed, COMPLETE_SEQ stops below each of them in turn, and each FAIL_ACK releases one. At most eight commands can be past COMPLETE_SEQ, and STATUS bit 3 is set and a push is refused with PSLVERR while the queue is full or eight commands are past it. The first command pushed after reset gets sequence number 1. A FAIL_ACK with no failure pending does nothing. A read of CMD_OP or FAIL_ACK returns zero.
+COMPLETE_SEQ advances in order. When a command returns while an older one of this node is still outstanding, the older one is retired as failed first. A command also fails when it has not returned within TIMEOUT cycles. A failed command sets FAILED_SEQ, STATUS bit 6 and IRQ_STATUS bit 1, and COMPLETE_SEQ stays below it (at the failed number minus one) until software writes FAIL_ACK. Software therefore never sees a lost command as done. Its late return is dropped by sequence number. When several commands have failed, COMPLETE_SEQ stops below each of them in turn, and each FAIL_ACK releases one. At most eight commands can be past COMPLETE_SEQ, and STATUS bit 3 is set and a push is refused with PSLVERR while the queue is full or eight commands are past it. The first command pushed after reset gets sequence number 1. SUBMIT_SEQ restarts after a reset of ``rst_n``, and no command of an earlier reset can be taken for a new number, because the purge ends only after every such command has returned or been lost. A FAIL_ACK with no failure pending does nothing. A read of CMD_OP or FAIL_ACK returns zero.
 
 Ring
 ----
@@ -659,7 +659,7 @@ At most four commands of one node are outstanding on the ring at a time, and fou
 
 A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
 
-After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since its last link reset (``axi_rst_n``), counting across core resets, so that a marker of an earlier incarnation can never be taken for the last one sent. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles is sent again with the next number. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
+After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since its last link reset (``axi_rst_n``), counting across core resets, so that a marker of an earlier incarnation can never be taken for the last one sent. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles of being sent, or within 65,536 cycles while TIMEOUT is 0, is sent again with the next number. Marker numbers wrap at 16 bits. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
 
 The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
 

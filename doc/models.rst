@@ -161,6 +161,10 @@ What the ring model leaves out
   and 315 s, too close to the five-minute limit. An earlier version with all
   three nodes pushing two commands passed 120 million states in ten minutes
   without finishing.
+* More than two resets of one node. With three, marker numbers that restart
+  at each reset can repeat, so the design numbers them from the last link
+  reset instead. The unit ring testbench (``dv/unit/ring``, test
+  ``three_resets``) covers that case, the model does not.
 * Sequence number wrap with stale returns. ``ring_traffic`` wraps sequence
   numbers but has no timeouts, so no stale return exists there. A 16-bit
   SUBMIT_SEQ could alias only if a command stalled on the ring for 65,536 later
@@ -281,7 +285,9 @@ Ring node:
 #. A start flit that arrives while a command is partly received drops the
    partial command. Page flits that arrive with no partial command are
    accepted and dropped.
-#. The purge marker carries the number of markers sent since the reset. The
+#. The purge marker carries the number of markers sent since the reset
+   (the design counts from the last link reset, across core resets, after a
+   review showed that three resets can otherwise reuse a number). The
    purge ends only when the last marker sent returns, and other returning
    markers of the node are dropped. While purging, the node accepts pushes and
    queues them but starts none, and it drops every returning command with its

@@ -4,11 +4,12 @@ Design review
 The plan was reviewed before any RTL by reviewers who had no part in it and
 were given only the requirements and the plan, and who worked concrete cases
 through it step by step (DR-1 to DR-13). A second review went through the plan
-again in the same way and found SR-1 to SR-6.
+again in the same way and found SR-1 to SR-6. The Murphi models found MF-1 and
+MF-2, and a review of the design as documented after those changes, again by a
+reviewer with no part in it, found RV-1 to RV-9.
 
-Where a covering unit is not built yet, the row names the planned test. The
-Murphi models run under ``make model``, outside CI, and ``make synth`` does
-not exist yet.
+Where a row names a planned test, that test does not exist yet. The Murphi
+models run under ``make model``, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +29,9 @@ not exist yet.
      - Every G-stage command (INV_GPA, INV_VMID) scans all 256 rows and drops
        every VS+G entry of its VMID and every G entry that overlaps its span.
        A scan still fits the 300-cycle figure.
-     - dv/unit/page_tlb (scan match rules for G-stage commands). Not built
-       yet: cpt_shootdown and nested walks. Planned test ``gpa_combined``.
+     - dv/unit/page_tlb (scan match rules for G-stage commands),
+       dv/unit/shootdown (G-stage commands always scan), top-level
+       ``gpa_combined``.
    * - DR-2
      - A guest 2 MiB page backed by 4 KiB host pages is cached as 4 KiB
        combined pieces in many rows. The guest write-protects it and fences
@@ -43,7 +45,7 @@ not exist yet.
        leaf, with the leaf size), dv/unit/page_tlb (leaf-size match, split
        flag), top-level ``nested_pages`` (VS 2 MiB over G 4 KiB pieces).
        Command side: dv/unit/shootdown (scan while split pieces may exist);
-       the top-level test ``vs_split_fence`` is planned.
+       top-level ``vs_split_fence``.
    * - DR-3
      - Page P is copy-on-write (R=1, W=0). A load miss starts a walk and a
        store miss to P joins it. Both were given the walk's result, so the
@@ -63,9 +65,8 @@ not exist yet.
      - data corruption
      - Compare and select of the flop arrays happen in the same cycle
        (stage 1), and only the offset add is left for stage 2.
-     - Pipeline model (``make model``), dv/unit/range_tlb (a fill of the
-       entry that a lookup matched in the same cycle). The range TLB is not
-       yet wired into the top level.
+     - Pipeline model (``make model``), dv/unit/range_tlb (a fill of the entry
+       that a lookup matched in the same cycle), top-level ``range_split``.
    * - DR-5
      - Walk W's leaf PTE returns in cycle t while the step datapath serves
        another walk. A covering INV_RANGE marks W in cycle t. Only data of
@@ -75,8 +76,9 @@ not exist yet.
      - The restart mark is checked when the walk answers, and a mark and an
        answer in the same cycle resolve in favor of the mark.
      - dv/unit/page_walker (mark and answer in the same cycle), pipeline model
-       (``make model``). Planned: the fill and shootdown proof under
-       ``make formal``, which does not exist yet.
+       (``make model``), formal proofs ``walker`` and ``fill_race`` (``make
+       formal``), top-level ``walk_race`` (commands issued during walks' last
+       reads, many repetitions).
    * - DR-6
      - A walk for page Y inside a 2 MiB page holds the old leaf. A fence
        names page X of the same superpage and covers only walks at X, so the
@@ -86,7 +88,8 @@ not exist yet.
      - S and VS commands cover walks whose page lies in the span widened to
        leaf boundaries. The plan widened to 1 GiB, and SR-3 raised this to
        512 GiB.
-     - dv/unit/page_walker (the widening check of SR-3).
+     - dv/unit/page_walker (the widening check of SR-3), top-level
+       ``fence_in_large_leaf``.
    * - DR-7
      - On 16 nodes, odd nodes run long scans while even nodes inject until
        the odd receive buffers are full. Every node then refuses upstream
@@ -96,10 +99,9 @@ not exist yet.
        command starts only when the engine is free and the buffer holds at
        most one command, and then goes ahead of ring commands, so each
        injection leaves a free place on the ring.
-     - Ring model run ``ring_traffic`` (``make model``): no deadlock and
-       never more than three commands per node. Its bounded-injection check
-       fails (see MF-2). Not built yet: cpt_ring_node. Planned test
-       ``ring_saturate`` on the 16-node ring testbench.
+     - Ring model run ``ring_traffic`` (``make model``): no deadlock and never
+       more than three commands per node. Its bounded-injection check fails
+       (see MF-2). ring16 ``ring_saturate`` on the 16-node ring testbench.
    * - DR-8
      - Node X sends two of the three flits of command K and is reset. Its
        next header was taken as K's last page, and every later command
@@ -111,9 +113,9 @@ not exist yet.
        when a start flit arrives. After reset a node sends a purge marker,
        starts none of its own commands until the marker returns, and drops
        returning commands with its own ID until then.
-     - Ring model run ``ring_reset`` (``make model``): framing after a
-       reset, no stale return taken for a new command. It found MF-1. Not
-       built yet: cpt_ring_node. Planned test ``ring_node_reset``.
+     - Ring model run ``ring_reset`` (``make model``): framing after a reset,
+       no stale return taken for a new command. It found MF-1. ring16
+       ``ring_reset`` (reset in mid-command and in mid-flit), dv/unit/ring.
    * - DR-9
      - A nested walk is restarted by an INV_GPA during its last read, and the
        same command flushes the walk caches, so the retry needs 24 more
@@ -126,9 +128,9 @@ not exist yet.
        commands therefore postpone walks. Exact per-walk GPA tracking was
        rejected for its cost (about 2,400 cells).
      - The walker checker (rtl/checkers/cpt_page_walker_checker.sv) counts
-       attempts and reads per attempt, in every test. dv/unit/page_walker
-       (24 reads per uncached nested attempt). The top-level stream test
-       ``gpa_migration`` is planned.
+       attempts and reads per attempt, in every test. dv/unit/page_walker (24
+       reads per uncached nested attempt), top-level ``gpa_migration`` (a
+       stream of INV_GPA commands against nested walks).
    * - DR-10
      - With a 2 MiB hint per set, touching 256 consecutive 2 MiB pages sets
        every hint. Every lookup then blocks the next cycle's accept, and range
@@ -151,7 +153,8 @@ not exist yet.
        cells allowed in the layout configuration, and a context table so the
        flop arrays hold a 3-bit index instead of ASID and VMID. The estimate
        is now about 33,000.
-     - ``make synth``, which does not exist yet.
+     - ``make synth`` measures 46,713 cells, so the target is missed
+       (doc/known_issues.rst).
    * - DR-12
      - Stage 2 as planned was a 32-way select (about 0.55 ns), a 44-bit add
        (about 1.2 ns) and setup, about 1.95 ns against a 1.739 ns period.
@@ -159,8 +162,9 @@ not exist yet.
      - The select moves into stage 1 with the compare (about 1.5 ns), and
        the add stays alone in stage 2 (about 1.45 ns). This is also the fix
        for DR-4.
-     - ``targets`` (latency and rate, and range hits once cpt_range_tlb is
-       built). Timing: ``make synth``, which does not exist yet.
+     - ``make targets`` (latency and rate), top-level ``range_split`` (range
+       hits). ``make synth`` reports the range TLB's stage-1 path 146 ps short
+       of the clock without buffering (doc/known_issues.rst).
    * - DR-13
      - A ring command reaching a node whose engine is busy with a local scan
        waits about 270 cycles. Three such nodes push a 16-node shootdown from
@@ -172,8 +176,9 @@ not exist yet.
        another command is reported as a separate figure. An engine that joins
        scans, with one match unit per resident command, was rejected for its
        cost (about 2,400 cells).
-     - Not built yet: cpt_shootdown, cpt_ring_node. Planned: shootdown
-       figures in ``targets`` on the 16-node ring testbench.
+     - ``make targets-shootdown`` (per-node figure from the engine's start),
+       ``make targets-ring`` (16-node figure on an idle ring, and the figure
+       with local commands at three other nodes).
    * - SR-1
      - The kernel switches satp while misses are outstanding. Walks already
        running answer with the old satp and waiting ones with the new, and a
@@ -184,9 +189,9 @@ not exist yet.
        searches. When the context inputs change, the front end stops
        accepting and loads the new snapshot only when no request, fill or
        range search still uses the old one.
-     - dv/unit/lookup (context snapshot), ``context_switch``. The range
-       search part is not built yet: cpt_range_walker. Planned: the same
-       ``context_switch`` test with range tables enabled.
+     - dv/unit/lookup (context snapshot), top-level ``context_switch``. The
+       range walker reads the same snapshot, and the front end waits for it to
+       be idle before loading a new one (range walker checker).
    * - SR-2
      - The L1 holds a 4 KiB piece of a guest 2 MiB page, taken from a split
        combined entry. The guest fences another address in that page. This
@@ -195,7 +200,7 @@ not exist yet.
      - data corruption
      - For S and VS commands that name addresses, the L1 invalidate carries
        the span widened to 512 GiB boundaries.
-     - Not built yet: cpt_shootdown. Planned test ``l1_inv_span``.
+     - dv/unit/shootdown (widening), top-level ``l1_inv_span``.
    * - SR-3
      - A 512 GiB leaf, with walk coverage widened only to 1 GiB boundaries.
        A fence at an address in the leaf but outside the walk's 1 GiB region
@@ -206,8 +211,8 @@ not exist yet.
        the 1 GiB array included, records its leaf size and matches a command
        on the span of the whole leaf.
      - dv/unit/page_walker (512 GiB widening of walk coverage),
-       dv/unit/page_tlb (match on the leaf span). Not built yet:
-       cpt_shootdown. Planned top-level test ``fence_in_large_leaf``.
+       dv/unit/page_tlb (match on the leaf span), top-level
+       ``fence_in_large_leaf``.
    * - SR-4
      - The core is reset while a PTE read is outstanding on ID 1, and the L2
        is not. After reset a new walk gets ID 1 and takes the old beat, which
@@ -227,8 +232,8 @@ not exist yet.
        older one as failed. COMPLETE_SEQ stays below a failed command until
        software acknowledges the failure.
      - Ring model run ``ring_reset`` (``make model``): a lost command always
-       ends as failed. Not built yet: cpt_ring_node, cpt_regs. Planned test
-       ``complete_seq_lost``.
+       ends as failed. dv/unit/ring (a return that skips a lost older command),
+       ring16 ``ring_reset``.
    * - SR-6
      - A downstream node is held in reset. A finished ring command that
        cannot be forwarded stays in the engine, so the local core's fences
@@ -237,9 +242,9 @@ not exist yet.
      - Finished commands move to a separate forwarding register. Ring and
        queue commands start only when it is free, and fences use the engine
        whenever the engine is free.
-     - Ring model run ``ring_hold`` (``make model``), case
-       dv/tests/cases/model_ring_fence_held_downstream.txt. Not built yet:
-       cpt_ring_node, cpt_shootdown. Planned test ``fence_ring_held``.
+     - Ring model run ``ring_hold`` (``make model``), dv/unit/ring (the
+       replayed case model_ring_fence_held_downstream), ring16
+       ``ring_reset_held``.
    * - MF-1
      - Found by the ring model. A node resets and sends a purge marker that
        is slow, times out and sends a second one, ends its purge on the
@@ -249,9 +254,9 @@ not exist yet.
      - data corruption
      - Markers carry their count since the reset, and only the last one
        sent ends the purge.
-     - Ring model run ``ring_reset`` (``make model``), case
-       dv/tests/cases/model_ring_stale_marker.txt. Not built yet:
-       cpt_ring_node.
+     - Ring model run ``ring_reset`` (``make model``), dv/unit/ring (the
+       replayed case model_ring_stale_marker and ``three_resets``), ring16
+       ``ring_reset``.
    * - MF-2
      - Found by the ring model. Under sustained traffic a node's receive
        buffer is full every time its engine frees up, so its local command

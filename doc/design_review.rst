@@ -8,7 +8,7 @@ again in the same way and found SR-1 to SR-6. The Murphi models found MF-1 and
 MF-2, and a review of the design as documented after those changes, again by a
 reviewer with no part in it, found RV-1 to RV-9.
 
-Where a row names a planned test, that test does not exist yet. The Murphi
+The Murphi
 models run under ``make model``, outside CI.
 
 .. list-table::

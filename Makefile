@@ -425,7 +425,7 @@ formal:
 	  echo "$$line"; \
 	  case "$$line" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
 # Murphi models, outside CI

@@ -3,28 +3,28 @@ Known issues
 
 Each line gives the issue and its reason. Tests named here still run in ``make test``, and ``dv/known_failures.list`` keeps them from failing CI.
 
-Features not built yet
-----------------------
+Targets missed
+--------------
 
-- The range TLB exists as a unit (``cpt_range_tlb``, tested by ``dv/unit/range_tlb``) but is not wired into the top level, because the range walker that fills it is not built. Range hits never occur.
-- The range walker, the shootdown engine, the ring node and the registers are not built. Until they are, ``fence_ready`` stays low, so a core that issues a fence waits forever, ``l1_inv_valid``, ``ring_in_ready``, ``ring_out_valid`` and ``irq`` stay low, and every APB access answers PSLVERR.
-- The model counterexample cases in ``dv/tests/cases/`` (``model_ring_*`` and ``model_pipe_*``) do not run in any testbench yet, because the shootdown engine and the ring node they drive are not in the top level.
+- The cell target is missed. ``make synth`` (slow corner, RVT) gives 46,713 standard cells for the whole block against 38,000. The largest items are the range TLB (about 10,000, with 4,320 entry flops and 64 comparators), the 1,024 page-TLB valid flops, each with its own enable so no clock gate applies, the two walk caches (about 8,400 together), and the lookup slots. Two measured savings are already in (the sampled context copy in the front end and the walk caches' duplicate-check comparators, about 5,000 cells together). The next candidates are keeping the page-TLB valid bits in the spare bits of the SRAM rows with a generation tag (about 6,000, but scans then write the SRAM, which costs shootdown cycles, so it needs a design review first), one walk cache shared by both stages (about 2,500, with the reads-per-walk figure to be measured again) and the range TLB's offsets and permissions in a register file (about 2,400, at one more cycle per range hit).
+- The clock is not met before layout. ``make synth`` reports 620 endpoints that miss 1,739 ps in its static report without buffering, and its own layout estimate misses by 18 ps. The worst are the range walker's result and node-translation registers (up to 438 ps short, through its 44-bit node-address add and the bound compare in one cycle), the page walker's G-stage walk-cache lookup (209 ps, from the walk select through ``step_gpa`` into the cache compare), the range TLB's stage-1 compare and select (146 ps, from the shootdown's compare-input select), the ring node's hold register (57 ps) and the page TLB's valid bits (55 ps). These paths still have to be pipelined in the RTL, and no layout has been run.
+
+Features and checks not done
+----------------------------
+
+- ``make pnr`` does not exist. No layout, no routed-netlist equivalence check and no gate-level simulation has been run.
+- ``make coverage`` exists but does not run in CI yet (see doc/coverage.rst for its last figures and what held it back).
 - A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
-- ``make coverage``, ``make formal`` and ``make pnr`` do not exist yet.
-
-Targets at risk
----------------
-
-- The 38,000-cell target is missed. ``make synth`` (slow corner, RVT) gives 29,177 cells for the top as it stands at commit 22d3969, which does not yet contain the range TLB (``make synth SYNTH_TOP=cpt_range_tlb``: 10,332 cells) or the range walker, shootdown engine, ring node and registers (about 6,000 more by the plan's estimate). That is about 45,500 for the whole block. The largest items are the 1,024 page-TLB valid flops, each with its own enable, the range TLB's 4,320 entry flops and 64 comparators, the second comparator set of each walk cache, and the two 345-bit context copies in the front end. Three measured changes would bring it to about 37,500: removing the sampled context copy in the front end (in progress), dropping the walk caches' duplicate-check comparators, and keeping the page-TLB valid bits in the spare bits of the SRAM rows with a generation tag. The last one changes the architecture (scans then write the SRAM, which costs shootdown cycles) and needs a design review first.
-- ``make synth`` reports 121 endpoints in the page walker's walk-cache lookup that miss 1,739 ps by up to 184 ps in its static report without buffering, while its own estimate with buffering calls the clock met with 15 ps to spare. The range TLB alone misses by up to 211 ps the same way, on the shootdown compare-select path. No layout has been run, so these paths are open until ``make pnr`` exists.
-- The walk answer runs combinationally from the AXI beat register through the PTE checks into the front end's permission check and response storage. No timing run covers it yet.
+- The pipeline model's counterexample cases (``dv/tests/cases/model_pipe_*``) are exercised by the top-level ``walk_race`` test, which issues commands at random points of walks many times, not replayed cycle by cycle. The ring model's cases are replayed in ``dv/unit/ring`` and in the 16-node ring tests.
 
 Weaknesses found by review and tests
 -------------------------------------
 
 - The cross-check on Spike (``make xcheck``) cannot test access faults on page-table reads, because the simulator has no bus-error region. Its one access-fault case (Bare, address bits 63:56 set) is weak, because Spike faults on any address without memory behind it.
-
-- Synthesis lint warns on every clock-gated register bank whose enable comes from a flop clocked on the same edge. This is correct with real clock gates and in RTL simulation, but a zero-delay gate-level simulation could race. No gate-level simulation has been run.
-- The range TLB raises its fill ready during reset, and a fill does not remove an older entry that overlaps it (the lowest index wins a multiple hit). Both are harmless with the range walker's reset and lookup rules, which are not built yet.
-- When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement.
+- Synthesis lint warns on every clock-gated register bank whose enable comes from a flop clocked on the same edge. This is correct with real clock gates and in RTL simulation, but a zero-delay gate-level simulation could race. The testbenches drive the block's inputs from a falling edge for the same reason.
+- The range TLB raises its fill ready during reset, and a fill does not remove an older entry that overlaps it (the lowest index wins a multiple hit). Both are harmless because the range walker shares the reset and only fills what the range table says.
+- When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement. Walk-cache fills likewise do not look for an older copy of the same step.
+- Purge-marker numbers wrap at 16 bits, which could repeat a number only after 65,536 markers while an older one is still on the ring. No test covers it. The resend interval of 65,536 cycles (TIMEOUT 0) assumes a marker's round trip is shorter, about 29,000 cycles at worst by estimate.
+- The G-stage range that translates a VS range-node address is not checked for permissions, unlike an implicit read of a VS page table.
 - The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.
+- The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each, which is most of the time of ``make test``.

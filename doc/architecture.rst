@@ -65,7 +65,7 @@ Units
    * - Range walker
      - ``cpt_range_walker``
      - Background B-tree search after a page-walk fill, range TLB fill
-     - not built yet
+     - built
    * - Shootdown engine
      - ``cpt_shootdown``
      - Applies one command at a time from three sources, epoch bump, probe
@@ -77,8 +77,7 @@ Units
        timeout, APB registers and command queue, interrupt
      - built
 
-Until the range walker exists, the top level ties its outputs off, so the
-range walker never reads and the range TLB is never filled.
+Every unit is built and instantiated in the top level.
 
 Types, widths and the permission-check functions live in ``cpt_pkg``, and the
 top is ``cpt_top``. The SRAM sits behind ``cpt_ram_1rw``, wide enabled register
@@ -274,8 +273,8 @@ context index of the walk's V, so a walk skips the caches while that context
 has no index yet, and the context table allocates the current contexts by
 itself in cycles without a fill.
 
-Range TLB and range walker (range walker not built yet)
--------------------------------------------------------
+Range TLB and range walker
+--------------------------
 
 A range entry contains a 36-bit base VPN, a 36-bit inclusive limit VPN, a
 44-bit PPN offset, both stages' permissions, the context index, stage and

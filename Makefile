@@ -41,7 +41,7 @@ RUN_LIMIT := 900
 
 ci:
 	@rc=0; \
-	for step in lint xcheck test elab formal mutants; do \
+	for step in lint xcheck test elab formal coverage mutants; do \
 	  $(MAKE) --no-print-directory $$step || { echo "ci: $$step failed"; rc=1; }; \
 	done; \
 	exit $$rc

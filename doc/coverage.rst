@@ -51,11 +51,9 @@ File                                    Contents
 Results
 -------
 
-The figures below were measured by ``make coverage`` at commit af58ffb, on a
-clean copy of the tree. They are not a pass of the target, because most of the
-top-level runs failed and the ring testbench did not build, so those runs add
-no data (see below). They come from the 9 unit runs and the 8 top-level runs
-that passed.
+The figures below were measured by ``make coverage`` in a CI run (``bash
+.ci/run``) on a clean clone of commit 60fe887: 11 builds and 50 runs, every one
+of which passed. All 20 cover points of the checkers were hit.
 
 .. list-table::
    :header-rows: 1
@@ -86,7 +84,7 @@ that passed.
      - 100.0% (28/28)
      - 100.0% (31/31)
    * - ``cpt_page_tlb_inv.sv``
-     - 100.0% (21/21)
+     - 100.0% (23/23)
      - 100.0% (18/18)
    * - ``cpt_page_tlb_inv_match.sv``
      - 100.0% (12/12)
@@ -103,6 +101,9 @@ that passed.
    * - ``cpt_range_tlb.sv``
      - 100.0% (29/29)
      - 100.0% (14/14)
+   * - ``cpt_range_walker.sv``
+     - 100.0% (67/67)
+     - 100.0% (84/84)
    * - ``cpt_regs.sv``
      - 100.0% (41/41)
      - 100.0% (36/36)
@@ -110,13 +111,13 @@ that passed.
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - ``cpt_ring_node.sv``
-     - 100.0% (27/27)
-     - 100.0% (28/28)
+     - 100.0% (29/29)
+     - 100.0% (32/32)
    * - ``cpt_ring_rx.sv``
      - 100.0% (7/7)
      - 100.0% (10/10)
    * - ``cpt_shootdown.sv``
-     - 96.8% (30/31)
+     - 100.0% (31/31)
      - 100.0% (48/48)
    * - ``cpt_walk_cache.sv``
      - 100.0% (24/24)
@@ -125,33 +126,12 @@ that passed.
      - 100.0% (34/34)
      - 100.0% (30/30)
    * - Total
-     - 99.8% (430/431)
-     - 100.0% (447/447)
+     - 100.0% (502/502)
+     - 100.0% (535/535)
 
-``cpt_pkg.sv`` and ``cpt_top.sv`` have no points (see below). The one uncovered
-point is the ``default`` arm of the fence-kind case in ``cpt_shootdown.sv``
-(line 119), which turns the undefined kind 2'd3 into INV_ALL. It can be reached
-from the fence port, but no testbench drives that kind, so it is left
-uncovered rather than excluded.
-
-Of the 32 top-level runs, 24 stopped at the first clock edge (time 5) on a
-checker assertion (``a_ans_slots`` of the page walker checker in most runs),
-and ``walk_race`` seed 2 failed as listed in ``dv/known_failures.list``. The
-checkers are disabled through flops that take the synchronized reset, and that
-reset has no falling edge when the synchronizer starts at 0, so those flops
-stay at their random start value until the first edge and the assertions run
-on random state. About half of the random start seeds fail this way in the
-``make test`` build too. The coverage build orders its registers differently,
-so the same seeds give other start values and most of them fail. The 7 runs of
-the 16-node ring testbench did not run, because its build does not link
-(``cpt_model_variant_apply`` and ``cpt_model_variant_restore``, which
-``tb_pkg.sv`` imports, are defined in ``dv/model/cpt_model_cmd.c``, and
-``dv/ring16/tb.f`` does not list that file).
-
-The run took 936 s of wall-clock time on 8 cores that other jobs kept at a load
-average between 35 and 60. Most of it is the Verilator translation of the
-top-level and ring testbenches (about 200 s each on one thread). An earlier run
-with 9 builds and 27 runs took 266 s at a load average near 13.
+``cpt_pkg.sv`` and ``cpt_top.sv`` have no points (see below). The whole
+``make coverage`` step took about eight minutes of the CI run on 8 cores, most
+of it the Verilator translation of the top-level and ring testbenches.
 
 Exclusions
 ----------
@@ -174,14 +154,6 @@ has drifted onto other code is found.
        although way 3 is used on every 2 MiB fill and compare. A small case
        (a function with ``if (way == 3)`` called from a four-way generate)
        shows the same count of 0 for an arm that was taken.
-   * - ``cpt_page_tlb_inv.sv`` line 100
-     - The return to idle from ``INV_ARM`` when the command is withdrawn. A
-       command is first seen in ``INV_IDLE`` with ready low, and the page TLB
-       checker's ``a_inv_valid_held`` requires it to stay valid until it is
-       accepted, so it is always still valid in ``INV_ARM``.
-   * - ``cpt_page_tlb_inv.sv`` line 115
-     - The ``default`` arm of the sequence case. The state register is reset
-       asynchronously and is only loaded with one of the five named states.
 
 What is not measured
 --------------------
@@ -202,7 +174,7 @@ statement with its count, marks each one that no run reached, and lists as
 "not built" a statement whose checker no testbench compiles. Cover points that
 are not hit are reported but do not fail the target.
 
-In the run above, all 16 statements were hit:
+In the run above, all 20 statements were hit, 16 of them in these checkers:
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +192,6 @@ In the run above, all 16 statements were hit:
    * - ``cpt_shootdown_checker``
      - ``c_both_sources``, ``c_drain_wait``, ``c_acks_together``
 
-The four cover points of ``cpt_range_walker_checker`` were not counted,
-because that checker was not yet in the tree at af58ffb. The checkers of the
+and the other four in ``cpt_range_walker_checker``. The checkers of the
 context table, lookup, range TLB, walk cache, ring node and registers have no
 cover statements.

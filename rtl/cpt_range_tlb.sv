@@ -196,14 +196,24 @@ module cpt_range_tlb
     rtlb_lookup_hit_data_s2.perm_g = lookup_pick_s2_q.perm_g;
   end
 
-  // Fill placement, an invalid entry first
+  // Fill placement, an invalid entry first. Fill ready comes from a reset flop,
+  // so a fill is refused while we are in reset whatever the walker's reset does.
+  logic                     fill_open_q;
   logic                     fill_accept;
   logic                     fill_any_free;
   logic [RANGE_ENTRIES-1:0] fill_free_first;
   logic [  RANGE_IDX_W-1:0] plru_victim;
   logic [  RANGE_IDX_W-1:0] fill_victim;
 
-  assign rtlb_rwalk_fill_ready = !sd_rtlb_inv_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_open_q <= 1'b0;
+    end else begin
+      fill_open_q <= 1'b1;
+    end
+  end
+
+  assign rtlb_rwalk_fill_ready = fill_open_q && !sd_rtlb_inv_valid;
   assign fill_accept = rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready;
   assign fill_any_free = !(&valid_q);
   assign fill_free_first = lowest_one(~valid_q);

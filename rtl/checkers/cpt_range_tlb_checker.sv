@@ -31,7 +31,19 @@ module cpt_range_tlb_checker
 
   // Fill handshake
   a_fill_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rtlb_rwalk_fill_ready == !sd_rtlb_inv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rtlb_rwalk_fill_ready |-> !sd_rtlb_inv_valid);
+
+  // Nothing is accepted in reset. The check starts after the first edge,
+  // because a flop from a random start state sees rst_n only at that edge.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
+  a_fill_closed_in_reset :
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !rtlb_rwalk_fill_ready);
+
+  a_fill_open_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !sd_rtlb_inv_valid |-> rtlb_rwalk_fill_ready);
 
   a_fill_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set));

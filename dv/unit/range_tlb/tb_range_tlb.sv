@@ -93,6 +93,7 @@ module tb_range_tlb;
   int unsigned  model_index_s2;
   hit_t         model_hit_data_s2;
   logic         model_done;
+  logic         model_open;
 
   // Events that the random phase must reach
   int unsigned  count_hit;
@@ -104,6 +105,8 @@ module tb_range_tlb;
   int unsigned  count_evict_clear;
   int unsigned  count_evict_fill;
   int unsigned  count_fill_refused;
+  int unsigned  count_fill_in_reset;
+  int unsigned  count_fill_after_reset;
   int unsigned  count_sd_clear     [            8];
 
   function automatic void model_reset();
@@ -119,6 +122,7 @@ module tb_range_tlb;
     model_index_s2 = 0;
     model_hit_data_s2 = '0;
     model_done = 1'b0;
+    model_open = 1'b0;
   endfunction
 
   function automatic void model_touch(input int unsigned index);
@@ -210,7 +214,7 @@ module tb_range_tlb;
       end
     end
     check(rtlb_sd_inv_done === model_done, "done pulse");
-    check(rtlb_rwalk_fill_ready === !sd_rtlb_inv_valid, "fill ready");
+    check(rtlb_rwalk_fill_ready === (model_open && !sd_rtlb_inv_valid), "fill ready");
 
     // Stage 1 lookup on the state before this edge
     next_hit = 1'b0;
@@ -242,8 +246,9 @@ module tb_range_tlb;
 
     // Replacement: the stage-2 hit, then the fill
     victim = model_victim();
-    fill_accept = rwalk_rtlb_fill_valid && !sd_rtlb_inv_valid;
+    fill_accept = rwalk_rtlb_fill_valid && model_open && !sd_rtlb_inv_valid;
     if (rwalk_rtlb_fill_valid && sd_rtlb_inv_valid) count_fill_refused++;
+    if (rwalk_rtlb_fill_valid && !model_open) count_fill_after_reset++;
     if (model_hit_s2) model_touch(model_index_s2);
     if (fill_accept) model_touch(victim);
 
@@ -268,6 +273,7 @@ module tb_range_tlb;
     model_index_s2 = next_index;
     model_hit_data_s2 = next_hit_data;
     model_done = sd_rtlb_inv_valid;
+    model_open = 1'b1;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,6 +282,19 @@ module tb_range_tlb;
     end else begin
       model_cycle();
     end
+  end
+
+  // Fill ready stays low in reset, at every edge and right after reset rises
+  always @(posedge clk) begin
+    if (!rst_n && cycle_count > 0) begin
+      check(rtlb_rwalk_fill_ready === 1'b0, "fill ready low in reset");
+      if (rwalk_rtlb_fill_valid) count_fill_in_reset++;
+    end
+  end
+
+  always @(negedge rst_n) begin
+    #1;
+    if (cycle_count > 0) check(rtlb_rwalk_fill_ready === 1'b0, "fill ready drops with reset");
   end
 
   // Entry state against the model, between edges
@@ -618,6 +637,41 @@ module tb_range_tlb;
     expect_valid_mask(8'h01, "fill after the match");
   endtask
 
+  // A fill held through a reset is taken only in the second cycle after it,
+  // and a lookup in the first cycle misses
+  task automatic test_fill_across_reset();
+    int unsigned slot;
+    range_entry_t entry;
+    flush();
+    fill_s(36'h100, 36'h1ff, 44'h5000, slot);
+    entry = make_entry(STAGE_S, CTX_S, 36'h900, 36'h9ff, 44'h7000, PERM_RWX, '0);
+    @(negedge clk);
+    rwalk_rtlb_fill_valid = 1'b1;
+    rwalk_rtlb_fill = entry;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(rtlb_rwalk_fill_ready === 1'b0, "fill ready low as reset is asserted");
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    check(dut.valid_q == '0, "no entry written in reset");
+    rst_n = 1'b1;
+    #1;
+    check(rtlb_rwalk_fill_ready === 1'b0, "fill ready low until the first edge after reset");
+    lookup_tlb_valid_s1 = 1'b1;
+    lookup_tlb_key_s1 = '0;
+    lookup_tlb_key_s1.stage = STAGE_S;
+    lookup_tlb_key_s1.page = 38'h150;
+    @(negedge clk);
+    lookup_tlb_valid_s1 = 1'b0;
+    check(rtlb_lookup_hit_s2 === 1'b0, "first lookup after reset misses");
+    check(dut.valid_q == '0, "fill refused in the first cycle after reset");
+    check(rtlb_rwalk_fill_ready === 1'b1, "fill ready in the second cycle");
+    tick();
+    expect_valid_mask(8'h01, "fill taken in the second cycle");
+    expect_lookup(STAGE_S, 38'h950, 1'b1, 44'h7950, "fill across reset");
+  endtask
+
   // Random traffic
   function automatic logic [VPN_W-1:0] random_page();
     case ($urandom_range(
@@ -834,6 +888,7 @@ module tb_range_tlb;
     test_context_eviction();
     test_command_kinds();
     test_fill_during_shootdown();
+    test_fill_across_reset();
     $display("tb_range_tlb: directed cases done after %0d checks", check_count);
 
     random_traffic(RANDOM_CYCLES);
@@ -846,6 +901,8 @@ module tb_range_tlb;
              count_fill_replace, count_top_hit, count_high_page);
     $display("tb_range_tlb: evictions %0d, evictions beside their fill %0d, refused fills %0d",
              count_evict_clear, count_evict_fill, count_fill_refused);
+    $display("tb_range_tlb: fills offered in reset %0d, in the first cycle after it %0d",
+             count_fill_in_reset, count_fill_after_reset);
     $display("tb_range_tlb: entries cleared by RANGE %0d, ASID %0d, GPA %0d, VMID %0d, ALL %0d",
              count_sd_clear[OP_INV_RANGE], count_sd_clear[OP_INV_ASID], count_sd_clear[OP_INV_GPA],
              count_sd_clear[OP_INV_VMID], count_sd_clear[OP_INV_ALL]);
@@ -858,6 +915,8 @@ module tb_range_tlb;
     check(count_evict_clear > 10, "random evictions reached");
     check(count_evict_fill > 0, "random eviction beside its fill reached");
     check(count_fill_refused > 10, "random refused fills reached");
+    check(count_fill_in_reset > 0, "random fills offered in reset reached");
+    check(count_fill_after_reset > 0, "random fills in the first cycle after reset reached");
     for (int op = int'(OP_INV_RANGE); op <= int'(OP_INV_ALL); op++) begin
       check(count_sd_clear[op] > 10, $sformatf("random clears by opcode %0d reached", op));
     end

@@ -55,7 +55,6 @@ module cpt_fill_race_formal
   logic       [NUM_CTX-1:0] sd_rtlb_ctx_vm_match;
   logic                     l1_inv_valid;
   cmd_t                     l1_inv;
-  logic                     sd_busy;
 
   cpt_shootdown u_shootdown (
       .clk                   (clk),
@@ -92,8 +91,7 @@ module cpt_fill_race_formal
       .l1_inv_valid          (l1_inv_valid),
       .l1_inv                (l1_inv),
       .itlb_inv_ack          (itlb_inv_ack),
-      .dtlb_inv_ack          (dtlb_inv_ack),
-      .sd_busy               (sd_busy)
+      .dtlb_inv_ack          (dtlb_inv_ack)
   );
 
   // Walker with its own input rules and properties

@@ -6,9 +6,6 @@
 
 // Unit outputs for the shootdown engine, not yet built
 
-// Shootdown busy flag: the registers take in-flight status from the ring node
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_top.sv" -match "*: 'sd_busy'"
-
 
 // Package parameters
 // The package holds the widths and codes of every unit, built or not, and

@@ -63,9 +63,7 @@ module cpt_shootdown
     output logic l1_inv_valid,
     output cmd_t l1_inv,
     input  logic itlb_inv_ack,
-    input  logic dtlb_inv_ack,
-
-    output logic sd_busy
+    input  logic dtlb_inv_ack
 );
 
   // An L1 can hold a piece of a leaf up to 512 GiB, which is 2^27 pages
@@ -386,7 +384,6 @@ module cpt_shootdown
 
   // Shared outputs
   assign sd_lookup_hold = state_q != SD_IDLE;
-  assign sd_busy = state_q != SD_IDLE;
   assign sd_walker_bump = bump;
   assign sd_walker_cmd = cmd_q;
   assign sd_ctx_cmd = cmd_q;

@@ -141,7 +141,6 @@ module cpt_top
   logic                                       sd_ring_cmd_ready;
   cmd_t                                       ring_sd_cmd;
   logic                                       sd_ring_done;
-  logic                                       sd_busy;
 
   // Ring node and registers
   logic                                       regs_ring_push_valid;
@@ -443,8 +442,7 @@ module cpt_top
       .l1_inv_valid          (l1_inv_valid),
       .l1_inv                (l1_inv),
       .itlb_inv_ack          (itlb_inv_ack),
-      .dtlb_inv_ack          (dtlb_inv_ack),
-      .sd_busy               (sd_busy)
+      .dtlb_inv_ack          (dtlb_inv_ack)
   );
 
   // Ring node

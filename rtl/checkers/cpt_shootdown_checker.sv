@@ -36,9 +36,7 @@ module cpt_shootdown_checker
     input logic l1_inv_valid,
     input cmd_t l1_inv,
     input logic itlb_inv_ack,
-    input logic dtlb_inv_ack,
-
-    input logic sd_busy
+    input logic dtlb_inv_ack
 );
 
   // Per-node figure of the specification, from accept to done
@@ -161,10 +159,7 @@ module cpt_shootdown_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(fence_accept && ring_accept));
 
   a_accept_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> !open_q && !sd_busy);
-
-  a_busy_while_open :
-  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> sd_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> !open_q && !sd_lookup_hold);
 
   // The hold covers the whole command, and every step happens inside it
   a_hold_covers :
@@ -270,7 +265,7 @@ module cpt_shootdown_checker
   assert property (@(posedge clk) first_edge_seen && !rst_n |-> !fence_ready && !sd_ring_cmd_ready &&
                  !fence_done && !sd_ring_done && !sd_lookup_hold && !sd_walker_bump &&
                  !sd_walker_wc_inv_valid && !sd_ptlb_inv_valid && !sd_rtlb_inv_valid &&
-                 !l1_inv_valid && !sd_busy);
+                 !l1_inv_valid);
 
   c_both_sources :
   cover property (@(posedge clk) disable iff (!rst_n) fence_valid && ring_sd_cmd_valid && cmd_accept);

@@ -69,7 +69,6 @@ module tb_shootdown;
   cmd_t                       l1_inv;
   logic                       itlb_inv_ack;
   logic                       dtlb_inv_ack;
-  logic                       sd_busy;
 
   cpt_shootdown dut (
       .clk                   (clk),
@@ -106,8 +105,7 @@ module tb_shootdown;
       .l1_inv_valid          (l1_inv_valid),
       .l1_inv                (l1_inv),
       .itlb_inv_ack          (itlb_inv_ack),
-      .dtlb_inv_ack          (dtlb_inv_ack),
-      .sd_busy               (sd_busy)
+      .dtlb_inv_ack          (dtlb_inv_ack)
   );
 
   initial clk = 1'b0;
@@ -373,7 +371,7 @@ module tb_shootdown;
       check(
           !fence_ready && !sd_ring_cmd_ready && !fence_done && !sd_ring_done && !sd_lookup_hold &&
                 !sd_walker_bump && !sd_walker_wc_inv_valid && !sd_ptlb_inv_valid &&
-                !sd_rtlb_inv_valid && !l1_inv_valid && !sd_busy || cycle_count < 2,
+                !sd_rtlb_inv_valid && !l1_inv_valid || cycle_count < 2,
           "outputs quiet in reset");
       if (cur_open) count_reset_in_cmd++;
       cur_open = 1'b0;
@@ -678,7 +676,7 @@ module tb_shootdown;
       // Context levels, and the context table, which changes only between commands
       if (random_sources) begin
         ctx.hgatp.vmid <= VMID_W'($urandom);
-        if (!sd_busy && !cur_open && !fence_accept && !ring_accept && $urandom_range(7) == 0) begin
+        if (!sd_lookup_hold && !cur_open && !fence_accept && !ring_accept && $urandom_range(7) == 0) begin
           table_q <= random_table();
           ptlb_sd_split_possible <= 1'($urandom);
         end

@@ -21,7 +21,7 @@ Weaknesses found by review and tests
 
 - The cross-check on Spike (``make xcheck``) cannot test access faults on page-table reads, because the simulator has no bus-error region. Its one access-fault case (Bare, address bits 63:56 set) is weak, because Spike faults on any address without memory behind it.
 - Synthesis lint warns on every clock-gated register bank whose enable comes from a flop clocked on the same edge. This is correct with real clock gates and in RTL simulation, but a zero-delay gate-level simulation could race. The testbenches drive the block's inputs from a falling edge for the same reason.
-- The range TLB raises its fill ready during reset, and a fill does not remove an older entry that overlaps it (the lowest index wins a multiple hit). Both are harmless because the range walker shares the reset and only fills what the range table says.
+- A range fill does not remove an older entry that overlaps it, and the lowest index wins a multiple hit. This is harmless because the range walker only fills what the range table says, and the table must agree with the page tables.
 - When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement. Walk-cache fills likewise do not look for an older copy of the same step.
 - Purge-marker numbers wrap at 16 bits, which could repeat a number only after 65,536 markers while an older one is still on the ring. No test covers it. The resend interval of 65,536 cycles (TIMEOUT 0) assumes a marker's round trip is shorter, about 29,000 cycles at worst by estimate.
 - The G-stage range that translates a VS range-node address is not checked for permissions, unlike an implicit read of a VS page table.

@@ -53,9 +53,9 @@ module cpt_page_walker
   // A command covers walks within its span widened to 512 GiB boundaries
   localparam int unsigned TERA_PAGE_SHIFT = 27;
 
-  // G-stage cache payload: next table or leaf PPN, leaf bits (zero for a
-  // pointer) and the level of the entry
-  localparam int unsigned G_CACHE_W = PPN_W + $bits(pte_perm_t) + $bits(page_size_e);
+  // G-stage cache payload: next table or leaf PPN, and leaf bits (zero for a
+  // pointer). A leaf's size is the entry's level.
+  localparam int unsigned G_CACHE_W = PPN_W + $bits(pte_perm_t);
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -74,7 +74,6 @@ module cpt_page_walker
   typedef struct packed {
     logic [PPN_W-1:0] ppn;
     pte_perm_t        perm;
-    page_size_e       size;
   } g_cache_data_t;
 
   // Two-dimensional walk position: stage-1 level, G-stage level, the GPA under
@@ -381,7 +380,6 @@ module cpt_page_walker
 
   assign g_fill_data.ppn = step_g_cache_ppn;
   assign g_fill_data.perm = step_g_cache_perm;
-  assign g_fill_data.size = page_size_e'(step_g_cache_level);
 
   cpt_walk_cache #(
       .ENTRIES(WALK_CACHE_ENTRIES),
@@ -464,7 +462,7 @@ module cpt_page_walker
       };
     end else if (probe_g_hit && probe_g_leaf) begin
       probe_state = WALK_REPLAY;
-      probe_pos.g_level = LEVEL_W'(g_cache_hit_data.size);
+      probe_pos.g_level = g_cache_hit_level;
       probe_pos.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_data.perm});
     end else if (probe_g_hit) begin
       probe_pos.g_level = probe_next_level;

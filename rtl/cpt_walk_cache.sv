@@ -149,39 +149,47 @@ module cpt_walk_cache
     end
   end
 
-  // Pick order. Entry j is ahead of entry i when its level is deeper, or the
-  // same with a lower index. The order depends on stored levels only, so it
-  // settles while the compares run and the pick after them is one AND-OR.
-  logic [ENTRIES-1:0][ENTRIES-1:0] pick_ahead;
+  // Pick: the deepest level with a match, then the lowest index at that level.
+  // The level vectors depend on stored levels only, so they settle while the
+  // compares run.
+  logic      [ LEVELS-1:0][ENTRIES-1:0] entry_at_level;
+  logic      [ LEVELS-1:0]              level_match;
+  logic      [ LEVELS-1:0]              level_pick;
+  logic      [ENTRIES-1:0]              level_candidates;
+  logic      [ENTRIES-1:0]              lookup_select;
+  logic                                 lookup_hit;
+  hit_pick_t                            lookup_pick;
 
   always_comb begin
-    pick_ahead = '0;
-    for (int i = 0; i < ENTRIES; i++) begin
-      for (int j = 0; j < i; j++) begin
-        pick_ahead[i][j] = entry[j].level <= entry[i].level;
-        pick_ahead[j][i] = !pick_ahead[i][j];
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        entry_at_level[level][i] = entry[i].level == LEVEL_W'(level);
       end
+      level_match[level] = |(lookup_match & entry_at_level[level]);
     end
   end
-
-  // Pick
-  logic      [ENTRIES-1:0] lookup_select;
-  logic                    lookup_hit;
-  hit_pick_t               lookup_pick;
 
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      lookup_select[i] = lookup_match[i] && ((lookup_match & pick_ahead[i]) == '0);
+    level_pick = '0;
+    for (int level = LEVELS - 1; level >= 0; level--) begin
+      if (level_match[level]) level_pick = LEVELS'(1) << level;
+    end
+    level_candidates = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      level_candidates = level_candidates |
+          (lookup_match & entry_at_level[level] & {ENTRIES{level_pick[level]}});
     end
   end
+
+  assign lookup_select = lowest_one(level_candidates);
 
   always_comb begin
     lookup_pick = '0;
     for (int i = 0; i < ENTRIES; i++) begin
       lookup_pick.data = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
     end
-    for (int i = 0; i < ENTRIES; i++) begin
-      lookup_pick.level = lookup_pick.level | (entry[i].level & {LEVEL_W{lookup_select[i]}});
+    for (int level = 0; level < LEVELS; level++) begin
+      lookup_pick.level = lookup_pick.level | (LEVEL_W'(level) & {LEVEL_W{level_pick[level]}});
     end
     lookup_pick.index = encode(lookup_select);
   end

@@ -136,18 +136,23 @@ module cpt_walk_cache
 
   assign clear_hit = inv_hit | evict_hit;
 
-  // Lookup compare. Entries cleared in this cycle are left out, so the walker
-  // never starts from a step that a shootdown in the same cycle removed. The
-  // lookup strobe gates only the hit, because the pick register loads on a
-  // lookup alone.
+  // Lookup compare. Every match has the lookup's context, so a clear of that
+  // context in this cycle removes all of them: it only gates the hit, which
+  // keeps the clear inputs off the compare and pick. The walker then never
+  // starts from a step that a shootdown in the same cycle removed. The pick
+  // register loads on a lookup alone.
   logic [ENTRIES-1:0] lookup_match;
+  logic               lookup_cleared;
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = valid_q[i] && !clear_hit[i] && (entry[i].ctx == walker_wc_lookup_ctx) &&
+      lookup_match[i] = valid_q[i] && (entry[i].ctx == walker_wc_lookup_ctx) &&
           prefix_equal(entry[i].page, walker_wc_lookup_page, entry[i].level);
     end
   end
+
+  assign lookup_cleared = (sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_lookup_ctx]) ||
+      (ctx_evict_valid && (ctx_evict_idx == walker_wc_lookup_ctx));
 
   // Pick: the deepest level with a match, then the lowest index at that level.
   // The level vectors depend on stored levels only, so they settle while the
@@ -194,7 +199,7 @@ module cpt_walk_cache
     lookup_pick.index = encode(lookup_select);
   end
 
-  assign lookup_hit = walker_wc_lookup_valid && (lookup_match != '0);
+  assign lookup_hit = walker_wc_lookup_valid && !lookup_cleared && (lookup_match != '0);
 
   // Result register
   logic      hit_q;

@@ -125,7 +125,7 @@ module cpt_walk_cache_checker
 
   a_pick_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walker_wc_lookup_valid |-> lookup_select == expect_select)
+      expect_hit |-> lookup_select == expect_select)
   else $fatal(1, "pick is not the deepest level at its lowest index");
 
   a_hit_after_lookup :

@@ -6,7 +6,8 @@ were given only the requirements and the plan, and who worked concrete cases
 through it step by step (DR-1 to DR-13). A second review went through the plan
 again in the same way and found SR-1 to SR-6. The Murphi models found MF-1 and
 MF-2, and a review of the design as documented after those changes, again by a
-reviewer with no part in it, found RV-1 to RV-9.
+reviewer with no part in it, found RV-1 to RV-9. The later move of the
+walk-cache probe one cycle back, for timing, was reviewed the same way (WP-1).
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -331,3 +332,17 @@ models run under ``make model``, outside CI.
      - The specification states the assumption: each L1 accepts pending
        responses and acknowledges within 16 cycles.
      - ``make targets-shootdown``, ``make targets-ring``.
+   * - WP-1
+     - Walk-cache probe moved one cycle later, so that the compare starts
+       from flops. Checked: a walk whose event is in the cycle before a bump
+       compares in the bump cycle and hits an entry that the flush removes
+       one cycle later; two probes in flight, one comparing and one applied;
+       a fill overwriting the entry being hit. No fault found. The walk is
+       marked in the bump cycle and restarts at its next event, and the pick
+       register holds data that was valid at its compare.
+     - none
+     - None needed. A probe takes two cycles after its event instead of one,
+       with the same reads.
+     - Walker checker (``a_probe_state``, ``a_probe_to_apply``,
+       ``a_probe_no_event``), ``make formal`` walker job, top-level
+       ``walk_race``, ``make targets-nested``.

@@ -237,6 +237,10 @@ module cpt_walker_formal
     end
   end
 
+  function automatic logic one_walk(input logic [NUM_WALKS-1:0] walks);
+    return (walks != '0) && ((walks & (walks - 1'b1)) == '0);
+  endfunction
+
   // Induction helpers
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
     always @(posedge clk) begin
@@ -248,7 +252,8 @@ module cpt_walker_formal
                 ((u_walker.walk_pos_q[w].epoch == walker_epoch) == !attempt_old_q[w]));
         h_probe :
         assert ((u_walker.walk_state_q[w] == 3'd4) ==
-                (u_walker.probe_valid_q && (u_walker.probe_walk_q == WALK_W'(w))));
+                ((u_walker.probe_valid_q && u_walker.probe_walk_q[w]) ||
+                 (u_walker.apply_valid_q && u_walker.apply_walk_q[w])));
       end
     end
   end
@@ -259,6 +264,11 @@ module cpt_walker_formal
       assert (!u_walker.issue_lock_q ||
               (u_walker.walk_state_q[u_walker.issue_lock_walk_q] == 3'd2));
       h_entry : assert (!entry_valid || ((entry_epoch == walker_epoch) == !entry_old_q));
+      h_probe_onehot : assert (!u_walker.probe_valid_q || one_walk(u_walker.probe_walk_q));
+      h_apply_onehot : assert (!u_walker.apply_valid_q || one_walk(u_walker.apply_walk_q));
+      h_probe_apart :
+      assert (!(u_walker.probe_valid_q && u_walker.apply_valid_q) ||
+              ((u_walker.probe_walk_q & u_walker.apply_walk_q) == '0));
     end
   end
 

@@ -90,6 +90,14 @@ module cpt_page_walker
     pte_perm_t          s1_perm;
   } walk_pos_t;
 
+  // Position fields that a walk-cache hit rewrites
+  typedef struct packed {
+    logic [PA_W-1:0]    pte_addr;
+    logic               g_active;
+    logic [LEVEL_W-1:0] s1_level;
+    logic [LEVEL_W-1:0] g_level;
+  } walk_step_t;
+
   walk_state_e [NUM_WALKS-1:0] walk_state_q;
   walk_state_e [NUM_WALKS-1:0] walk_state_d;
   logic [NUM_WALKS-1:0] walk_mark_q;
@@ -135,8 +143,9 @@ module cpt_page_walker
   logic answer_fire;
   logic restart;
   logic [NUM_WALKS-1:0] pos_write;
+  logic [NUM_WALKS-1:0] step_write;
   walk_pos_t pos_new;
-  walk_pos_t [NUM_WALKS-1:0] pos_in;
+  walk_step_t [NUM_WALKS-1:0] step_in;
 
   logic step_issue;
   logic step_probe_s1;
@@ -174,12 +183,21 @@ module cpt_page_walker
   logic probe_valid_q;
   logic probe_s1_q;
   logic probe_g_q;
-  logic [WALK_W-1:0] probe_walk_q;
+  logic [NUM_WALKS-1:0] probe_walk_q;
+  logic [CTX_W-1:0] probe_ctx_q;
+  walk_key_t probe_key;
+  logic [PN_W-1:0] probe_gpa;
+  logic apply_valid_q;
+  logic apply_s1_q;
+  logic apply_g_q;
+  logic [NUM_WALKS-1:0] apply_walk_q;
+  walk_key_t apply_key;
+  walk_pos_t apply_pos;
   logic probe_s1_hit;
   logic probe_g_hit;
   logic probe_g_leaf;
   logic [LEVEL_W-1:0] probe_next_level;
-  walk_pos_t probe_pos;
+  walk_step_t probe_step;
   walk_state_e probe_state;
 
   logic [NUM_WALKS-1:0] issue_want;
@@ -371,8 +389,8 @@ module cpt_page_walker
   assign s1_cache_page = {
     walk_key_q[event_walk].xlate == XLATE_VSG, walk_key_q[event_walk].page[PN_W-2:0]
   };
-  assign s1_lookup_valid = event_probe & step_probe_s1;
-  assign g_lookup_valid = event_probe & step_probe_g;
+  assign s1_lookup_valid = probe_valid_q & probe_s1_q;
+  assign g_lookup_valid = probe_valid_q & probe_g_q;
   assign s1_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
       step_s1_cache_fill;
   assign g_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
@@ -388,8 +406,8 @@ module cpt_page_walker
       .clk                   (clk),
       .rst_n                 (rst_n),
       .walker_wc_lookup_valid(s1_lookup_valid),
-      .walker_wc_lookup_ctx  (event_ctx),
-      .walker_wc_lookup_page (s1_cache_page),
+      .walker_wc_lookup_ctx  (probe_ctx_q),
+      .walker_wc_lookup_page ({probe_key.xlate == XLATE_VSG, probe_key.page[PN_W-2:0]}),
       .wc_walker_hit         (s1_cache_hit),
       .wc_walker_hit_level   (s1_cache_hit_level),
       .wc_walker_hit_data    (s1_cache_hit_ppn),
@@ -411,8 +429,8 @@ module cpt_page_walker
       .clk                   (clk),
       .rst_n                 (rst_n),
       .walker_wc_lookup_valid(g_lookup_valid),
-      .walker_wc_lookup_ctx  (event_ctx),
-      .walker_wc_lookup_page (step_gpa),
+      .walker_wc_lookup_ctx  (probe_ctx_q),
+      .walker_wc_lookup_page (probe_gpa),
       .wc_walker_hit         (g_cache_hit),
       .wc_walker_hit_level   (g_cache_hit_level),
       .wc_walker_hit_data    (g_cache_hit_data),
@@ -427,48 +445,72 @@ module cpt_page_walker
       .ctx_evict_idx         (ctx_evict_idx)
   );
 
-  // Probe result, applied to the slot that probed in the last cycle. That slot
-  // waits in WALK_PROBE, so no event writes its position in this cycle. A
+  // Probe pipeline. The event writes the slot's new position and registers the
+  // probe; the caches compare in the next cycle from the slot's stored page
+  // and GPA, and the hit is applied one cycle after that. The slot waits in
+  // WALK_PROBE throughout, so no event writes its position meanwhile. A
   // stage-1 hit skips the G-stage translation that was also probed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_valid_q <= 1'b0;
-      probe_s1_q <= 1'b0;
-      probe_g_q <= 1'b0;
-      probe_walk_q <= '0;
+      apply_valid_q <= 1'b0;
     end else begin
       probe_valid_q <= event_probe;
-      if (event_probe) begin
-        probe_s1_q   <= step_probe_s1;
-        probe_g_q    <= step_probe_g;
-        probe_walk_q <= event_walk;
-      end
+      apply_valid_q <= probe_valid_q;
     end
   end
 
-  assign probe_s1_hit = probe_s1_q & s1_cache_hit;
-  assign probe_g_hit  = probe_g_q & g_cache_hit;
-  assign probe_g_leaf = g_cache_hit_data.perm.r | g_cache_hit_data.perm.x;
+  always_ff @(posedge clk) begin
+    if (event_probe) begin
+      probe_s1_q    <= step_probe_s1;
+      probe_g_q     <= step_probe_g;
+      probe_walk_q  <= event_onehot;
+      probe_ctx_q   <= event_ctx;
+    end
+    if (probe_valid_q) begin
+      apply_s1_q   <= probe_s1_q;
+      apply_g_q    <= probe_g_q;
+      apply_walk_q <= probe_walk_q;
+    end
+  end
 
+  // Compare keys, selected by the one-hot walk straight from flops
   always_comb begin
-    probe_pos = walk_pos_q[probe_walk_q];
+    probe_key = '0;
+    probe_gpa = '0;
+    apply_key = '0;
+    apply_pos = '0;
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      probe_key = probe_key | (walk_key_q[w] & {$bits(walk_key_t){probe_walk_q[w]}});
+      probe_gpa = probe_gpa | (walk_pos_q[w].gpa & {PN_W{probe_walk_q[w]}});
+      apply_key = apply_key | (walk_key_q[w] & {$bits(walk_key_t){apply_walk_q[w]}});
+      apply_pos = apply_pos | (walk_pos_q[w] & {$bits(walk_pos_t){apply_walk_q[w]}});
+    end
+  end
+
+  // Hit applied
+  assign probe_s1_hit = apply_valid_q & apply_s1_q & s1_cache_hit;
+  assign probe_g_hit  = apply_valid_q & apply_g_q & g_cache_hit;
+  assign probe_g_leaf = g_cache_hit_data.perm.r | g_cache_hit_data.perm.x;
+  assign probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
+
+  // A miss leaves the step fields alone, so the defaults serve the hits only.
+  // A G-stage probe always comes with g_active set.
+  always_comb begin
+    probe_step.pte_addr = {s1_cache_hit_ppn, apply_key.page[probe_next_level*9+:9], 3'b000};
+    probe_step.g_active = !probe_s1_hit;
+    probe_step.s1_level = apply_pos.s1_level;
+    probe_step.g_level = apply_pos.g_level;
     probe_state = WALK_ISSUE;
-    probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
     if (probe_s1_hit) begin
-      probe_pos.g_active = 1'b0;
-      probe_pos.s1_level = probe_next_level;
-      probe_pos.pte_addr = {
-        s1_cache_hit_ppn, walk_key_q[probe_walk_q].page[probe_next_level*9+:9], 3'b000
-      };
+      probe_step.s1_level = probe_next_level;
     end else if (probe_g_hit && probe_g_leaf) begin
       probe_state = WALK_REPLAY;
-      probe_pos.g_level = g_cache_hit_level;
-      probe_pos.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_data.perm});
+      probe_step.g_level = g_cache_hit_level;
+      probe_step.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_data.perm});
     end else if (probe_g_hit) begin
-      probe_pos.g_level = probe_next_level;
-      probe_pos.pte_addr = {
-        g_cache_hit_data.ppn, walk_pos_q[probe_walk_q].gpa[probe_next_level*9+:9], 3'b000
-      };
+      probe_step.g_level = probe_next_level;
+      probe_step.pte_addr = {g_cache_hit_data.ppn, apply_pos.gpa[probe_next_level*9+:9], 3'b000};
     end
   end
 
@@ -489,12 +531,17 @@ module cpt_page_walker
   assign pos_new.implicit_access = step_implicit;
   assign pos_new.s1_perm = step_s1_perm;
 
+  // The epoch, GPA and VS bits change only at events, and a hit rewrites only
+  // the step fields
   always_comb begin
     for (int w = 0; w < NUM_WALKS; w++) begin
-      logic probe_here;
-      probe_here = probe_valid_q & (probe_walk_q == WALK_W'(w));
-      pos_write[w] = (event_onehot[w] & (event_start | (step_issue & !restart))) | probe_here;
-      pos_in[w] = probe_here ? probe_pos : pos_new;
+      logic apply_here;
+      apply_here = apply_valid_q & apply_walk_q[w] & (probe_s1_hit | probe_g_hit);
+      pos_write[w] = event_onehot[w] & (event_start | (step_issue & !restart));
+      step_write[w] = pos_write[w] | apply_here;
+      step_in[w] = apply_here ? probe_step : {
+        pos_new.pte_addr, pos_new.g_active, pos_new.s1_level, pos_new.g_level
+      };
     end
   end
 
@@ -551,7 +598,7 @@ module cpt_page_walker
       if (issue_fire && issue_walk == WALK_W'(w)) begin
         walk_state_d[w] = WALK_WAIT;
       end
-      if (probe_valid_q && probe_walk_q == WALK_W'(w)) begin
+      if (apply_valid_q && apply_walk_q[w]) begin
         walk_state_d[w] = probe_state;
       end
       if (event_onehot[w]) begin
@@ -586,8 +633,13 @@ module cpt_page_walker
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
     logic key_clk;
     logic pos_clk;
+    logic step_clk;
     walk_key_t key_q;
-    walk_pos_t pos_q;
+    logic [EPOCH_W-1:0] start_epoch_q;
+    logic [PN_W-1:0] gpa_q;
+    logic implicit_q;
+    pte_perm_t s1_perm_q;
+    walk_step_t step_q;
 
     cpt_clock_gate u_key_gate (
         .clk      (clk),
@@ -608,10 +660,30 @@ module cpt_page_walker
     );
 
     always_ff @(posedge pos_clk) begin
-      pos_q <= pos_in[w];
+      start_epoch_q <= pos_new.epoch;
+      gpa_q <= pos_new.gpa;
+      implicit_q <= pos_new.implicit_access;
+      s1_perm_q <= pos_new.s1_perm;
     end
 
-    assign walk_pos_q[w] = pos_q;
+    cpt_clock_gate u_step_gate (
+        .clk      (clk),
+        .enable   (step_write[w]),
+        .gated_clk(step_clk)
+    );
+
+    always_ff @(posedge step_clk) begin
+      step_q <= step_in[w];
+    end
+
+    assign walk_pos_q[w].epoch = start_epoch_q;
+    assign walk_pos_q[w].pte_addr = step_q.pte_addr;
+    assign walk_pos_q[w].g_active = step_q.g_active;
+    assign walk_pos_q[w].s1_level = step_q.s1_level;
+    assign walk_pos_q[w].g_level = step_q.g_level;
+    assign walk_pos_q[w].gpa = gpa_q;
+    assign walk_pos_q[w].implicit_access = implicit_q;
+    assign walk_pos_q[w].s1_perm = s1_perm_q;
   end
 
   // Epoch

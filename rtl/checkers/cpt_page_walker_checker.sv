@@ -49,7 +49,9 @@ module cpt_page_walker_checker
     input logic                                 g_fill_valid,
     input logic                                 event_ctx_valid,
     input logic                                 probe_valid_q,
-    input logic      [   WALK_W-1:0]            probe_walk_q,
+    input logic      [NUM_WALKS-1:0]            probe_walk_q,
+    input logic                                 apply_valid_q,
+    input logic      [NUM_WALKS-1:0]            apply_walk_q,
     input logic                                 probe_s1_hit,
     input logic                                 probe_g_hit,
     input logic      [  EPOCH_W-1:0]            event_epoch,
@@ -317,21 +319,36 @@ module cpt_page_walker_checker
       event_valid && !event_start && event_walk == WALK_W'(w) && covered_now[w]);
   end
 
-  // Walk-cache use. A slot waits in the probe state for exactly the cycle of
-  // its result, and a probe or fill never happens without a current context.
+  // Walk-cache use. A slot waits in the probe state through the compare cycle
+  // and the cycle its result is applied, and a probe or fill never happens
+  // without a current context.
   a_probe_state :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    event_probe |=> probe_valid_q && walk_state[probe_walk_q] == STATE_PROBE);
+    event_probe |=> probe_valid_q && probe_walk_q == NUM_WALKS'(1) << $past(event_walk) &&
+      walk_state[$past(event_walk)] == STATE_PROBE);
 
-  a_probe_one_cycle :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q |=> walk_state[$past(
-      probe_walk_q
-  )] != STATE_PROBE);
+  a_probe_to_apply :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    probe_valid_q |=> apply_valid_q && apply_walk_q == $past(probe_walk_q));
+
+  a_probe_onehot :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    probe_valid_q |-> $onehot(probe_walk_q));
 
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_probe_owned
     a_probe_state_owned :
     assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-      walk_state[w] == STATE_PROBE |-> probe_valid_q && probe_walk_q == WALK_W'(w));
+      walk_state[w] == STATE_PROBE |->
+        (probe_valid_q && probe_walk_q[w]) || (apply_valid_q && apply_walk_q[w]));
+
+    a_probe_two_cycles :
+    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+      apply_valid_q && apply_walk_q[w] |=> walk_state[w] != STATE_PROBE);
+
+    a_probe_no_event :
+    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+      ((probe_valid_q && probe_walk_q[w]) || (apply_valid_q && apply_walk_q[w])) && event_valid
+        |-> event_walk != WALK_W'(w));
 
     // A walk that starts again after a restart begins a new attempt
     c_second_attempt :
@@ -339,17 +356,21 @@ module cpt_page_walker_checker
       event_valid && event_start && event_walk == WALK_W'(w) && attempts_q[w] != '0);
   end
 
-  a_probe_no_event :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    probe_valid_q && event_valid |-> event_walk != probe_walk_q);
+  // Two probes in flight, one comparing and one applied
+  c_probe_overlap :
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q && apply_valid_q);
 
-  a_lookup_context :
+  a_fill_context :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    (s1_lookup_valid || g_lookup_valid || s1_fill_valid || g_fill_valid) |-> event_ctx_valid);
+    (s1_fill_valid || g_fill_valid) |-> event_ctx_valid);
 
-  a_lookup_from_event :
+  a_probe_from_event :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    (s1_lookup_valid || g_lookup_valid) |-> event_valid && step_issue);
+    event_probe |-> event_valid && step_issue && event_ctx_valid);
+
+  a_lookup_from_probe :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    (s1_lookup_valid || g_lookup_valid) |-> probe_valid_q);
 
   // Fills only from a walk of the current epoch, and never in a bump cycle
   a_fill_current :
@@ -439,6 +460,8 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .event_ctx_valid           (event_ctx_valid),
     .probe_valid_q             (probe_valid_q),
     .probe_walk_q              (probe_walk_q),
+    .apply_valid_q             (apply_valid_q),
+    .apply_walk_q              (apply_walk_q),
     .probe_s1_hit              (probe_s1_hit),
     .probe_g_hit               (probe_g_hit),
     .event_epoch               (walk_pos_q[event_walk].epoch),

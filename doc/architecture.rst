@@ -265,9 +265,18 @@ against the target of 8.
 A fill takes a free entry, or the PLRU victim, without looking for a copy of
 the same step, which saves a second set of comparators. When copies exist, a
 lookup takes the deepest level and then the lowest index among the matches.
+The pick is a per-level match, a priority over the four levels and a
+lowest-one over the matches at the chosen level. A clear of the lookup's own
+context in the compare cycle suppresses the hit, because every match has that
+context. Stage-1 entries have levels 1 to 3, so that cache keeps no page bits
+below bit 9, and a G leaf's page size is its entry's level.
 
-A walk probes a cache at its start and on each PTE return, waits one cycle for
-the registered result and applies a hit then. A cached G leaf is fed back
+A walk probes a cache at its start and on each PTE return. The event writes
+the walk's new position and registers the probe, the caches compare in the
+next cycle from the walk's stored page and GPA, and the hit is applied in the
+cycle after that, so the compare starts from flops. The walk waits in its probe
+state for those two cycles, which adds at most five cycles to a nested attempt
+and no reads. A cached G leaf is fed back
 through the step datapath as if it had been read. Each cache uses the current
 context index of the walk's V, so a walk skips the caches while that context
 has no index yet, and the context table allocates the current contexts by
@@ -350,10 +359,11 @@ covers pages 0x7f0000000 to 0x7f0ffffff. That is far over 16 pages, so the page
 TLB is scanned. Walks of that context with pages from 0x7f0000000 to
 0x7f7ffffff are marked, and the L1 invalidate carries the same widened span.
 
-The walk caches are flushed in the cycle after the bump, and a probe in that
-cycle does not hit what the flush removes. A walk that probes a cache in the
-bump cycle is already active then, so the bump marks it if the command covers
-it, and a walk that starts later probes no earlier than the flush. No answer
+The walk caches are flushed in the cycle after the bump, and a compare in that
+cycle does not hit what the flush removes. A walk whose compare falls in the
+bump cycle had its event before it and is active then, so the bump marks it if
+the command covers it, and a walk that starts in the bump cycle or later
+compares no earlier than the flush. No answer
 can therefore come from a table pointer that the command removed.
 
 Walk-cache fills and range fills carry their start epoch like page-TLB fills,

@@ -400,8 +400,9 @@ module cpt_page_walker
   assign g_fill_data.perm = step_g_cache_perm;
 
   cpt_walk_cache #(
-      .ENTRIES(WALK_CACHE_ENTRIES),
-      .DATA_W (PPN_W)
+      .ENTRIES  (WALK_CACHE_ENTRIES),
+      .DATA_W   (PPN_W),
+      .MIN_LEVEL(1)
   ) u_s1_cache (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -423,8 +424,9 @@ module cpt_page_walker
   );
 
   cpt_walk_cache #(
-      .ENTRIES(WALK_CACHE_ENTRIES),
-      .DATA_W (G_CACHE_W)
+      .ENTRIES  (WALK_CACHE_ENTRIES),
+      .DATA_W   (G_CACHE_W),
+      .MIN_LEVEL(0)
   ) u_g_cache (
       .clk                   (clk),
       .rst_n                 (rst_n),

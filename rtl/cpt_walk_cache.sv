@@ -12,7 +12,9 @@ module cpt_walk_cache
   import cpt_pkg::*;
 #(
     parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
-    parameter int unsigned DATA_W  = PPN_W
+    parameter int unsigned DATA_W  = PPN_W,
+    // Shallowest level that a fill can have; page bits below it are not kept
+    parameter int unsigned MIN_LEVEL = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -29,7 +31,10 @@ module cpt_walk_cache
     input logic               walker_wc_fill_valid,
     input logic [  CTX_W-1:0] walker_wc_fill_ctx,
     input logic [LEVEL_W-1:0] walker_wc_fill_level,
+    // Bits below the shallowest level's prefix are not stored
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [   PN_W-1:0] walker_wc_fill_page,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [ DATA_W-1:0] walker_wc_fill_data,
 
     // Invalidation by context
@@ -43,6 +48,7 @@ module cpt_walk_cache
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LEVEL_BITS = 9;
+  localparam int unsigned PAGE_LOW = LEVEL_BITS * MIN_LEVEL;
 
   if (ENTRIES != (1 << INDEX_W) || ENTRIES < 2) begin : g_entries_check
     $error("cpt_walk_cache: ENTRIES must be a power of two, at least 2");
@@ -54,6 +60,13 @@ module cpt_walk_cache
     logic [PN_W-1:0]    page;
     logic [DATA_W-1:0]  data;
   } entry_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]         ctx;
+    logic [LEVEL_W-1:0]       level;
+    logic [PN_W-1:PAGE_LOW]   tag;
+    logic [DATA_W-1:0]        data;
+  } stored_t;
 
   typedef struct packed {
     logic [INDEX_W-1:0] index;
@@ -98,16 +111,16 @@ module cpt_walk_cache
   logic   [ENTRIES-1:0] valid_q;
   entry_t [ENTRIES-1:0] entry;
   logic   [ENTRIES-1:0] fill_set;
-  entry_t               fill_entry;
+  stored_t              fill_entry;
 
   assign fill_entry.ctx   = walker_wc_fill_ctx;
   assign fill_entry.level = walker_wc_fill_level;
-  assign fill_entry.page  = walker_wc_fill_page;
+  assign fill_entry.tag   = walker_wc_fill_page[PN_W-1:PAGE_LOW];
   assign fill_entry.data  = walker_wc_fill_data;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     logic   entry_clk;
-    entry_t entry_q;
+    stored_t entry_q;
 
     cpt_clock_gate u_entry_gate (
         .clk      (clk),
@@ -119,7 +132,13 @@ module cpt_walk_cache
       entry_q <= fill_entry;
     end
 
-    assign entry[i] = entry_q;
+    always_comb begin
+      entry[i] = '0;
+      entry[i].ctx = entry_q.ctx;
+      entry[i].level = entry_q.level;
+      entry[i].page[PN_W-1:PAGE_LOW] = entry_q.tag;
+      entry[i].data = entry_q.data;
+    end
   end
 
   // Clears by context

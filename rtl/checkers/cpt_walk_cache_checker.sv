@@ -8,7 +8,8 @@ module cpt_walk_cache_checker
   import cpt_pkg::*;
 #(
     parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
-    parameter int unsigned DATA_W  = PPN_W
+    parameter int unsigned DATA_W  = PPN_W,
+    parameter int unsigned MIN_LEVEL = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +21,9 @@ module cpt_walk_cache_checker
     input logic [LEVEL_W-1:0] wc_walker_hit_level,
     input logic [ DATA_W-1:0] wc_walker_hit_data,
 
-    input logic             walker_wc_fill_valid,
-    input logic [CTX_W-1:0] walker_wc_fill_ctx,
+    input logic               walker_wc_fill_valid,
+    input logic [  CTX_W-1:0] walker_wc_fill_ctx,
+    input logic [LEVEL_W-1:0] walker_wc_fill_level,
 
     input logic               sd_wc_inv_valid,
     input logic [NUM_CTX-1:0] sd_wc_inv_ctx,
@@ -137,6 +139,12 @@ module cpt_walk_cache_checker
 
   assign fill_drop = sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx];
 
+  // Page bits below the shallowest level are not stored
+  a_fill_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walker_wc_fill_valid |-> int'(walker_wc_fill_level) >= int'(MIN_LEVEL))
+  else $fatal(1, "fill below the shallowest stored level");
+
   a_fill_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set))
   else $fatal(1, "fill writes more than one entry");
@@ -171,6 +179,7 @@ module cpt_walk_cache_checker
 endmodule
 
 bind cpt_walk_cache cpt_walk_cache_checker #(
-    .ENTRIES(ENTRIES),
-    .DATA_W (DATA_W)
+    .ENTRIES  (ENTRIES),
+    .DATA_W   (DATA_W),
+    .MIN_LEVEL(MIN_LEVEL)
 ) u_walk_cache_checker (.*);

@@ -258,7 +258,7 @@ Walk caches are invalidated by context only, which over-flushes but needs no
 range compare. A G-stage command flushes both caches' entries of its VMID,
 because stage-1 entries under V=1 embed G-stage results. For random accesses in
 a 1 GiB guest region the upper VS levels hit the stage-1 cache and the upper G
-levels hit the G cache. ``make targets-nested`` measures 2.98 reads per walk
+levels hit the G cache. ``make targets-nested`` measures 2.97 reads per walk
 with VS 4 KiB pages over G 2 MiB pages and 4.96 with VS 4 KiB over G 4 KiB,
 against the target of 8.
 

@@ -100,10 +100,14 @@ module cpt_fill_race_formal
   logic  fill_old;
   logic  ptlb_walker_fill_ready;
 
+  snapshot_t walker_snapshot;
+
+  assign walker_snapshot = context_snapshot(lookup_snapshot);
+
   cpt_walker_formal u_walker_formal (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .lookup_snapshot        (lookup_snapshot),
+      .lookup_snapshot        (walker_snapshot),
       .lookup_walker_req_valid(lookup_walker_req_valid),
       .lookup_walker_req      (lookup_walker_req),
       .ptlb_walker_fill_ready (ptlb_walker_fill_ready),

@@ -6,7 +6,7 @@ module cpt_walker_formal
     input logic clk,
     input logic rst_n,
 
-    input context_t                       lookup_snapshot,
+    input snapshot_t                      lookup_snapshot,
     input logic                           lookup_walker_req_valid,
     input walk_req_t                      lookup_walker_req,
     input logic                           ptlb_walker_fill_ready,
@@ -82,7 +82,7 @@ module cpt_walker_formal
 
   // Walk coverage, from the command table of the interface
   function automatic logic covered_by(input cmd_t cmd, input xlate_e xlate,
-                                      input logic [PN_W-1:0] page, input context_t snapshot);
+                                      input logic [PN_W-1:0] page, input snapshot_t snapshot);
     logic vmid_ok;
     logic asid_ok;
     logic in_span;

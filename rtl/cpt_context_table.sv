@@ -16,9 +16,9 @@ module cpt_context_table
 
     // The modes, ASIDs and VMID of the snapshot name the current contexts
     /* verilator lint_off UNUSEDSIGNAL */
-    input context_t lookup_snapshot,
+    input snapshot_t lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     lookup_snapshot_load,
+    input logic      lookup_snapshot_load,
 
     input  logic              alloc_valid,
     input  logic              alloc_virt,
@@ -105,9 +105,8 @@ module cpt_context_table
   end
 
   // Own allocation of a missing current context, V=0 first
-  assign current_active[0] = lookup_snapshot.satp.mode == MODE_SV48;
-  assign current_active[1] = (lookup_snapshot.vsatp.mode == MODE_SV48) ||
-      (lookup_snapshot.hgatp.mode == MODE_SV48);
+  assign current_active[0] = lookup_snapshot.satp.sv48;
+  assign current_active[1] = lookup_snapshot.vsatp.sv48 || lookup_snapshot.hgatp.sv48;
 
   always_comb begin
     for (int v = 0; v < NUM_CURRENT; v++) begin

@@ -21,8 +21,8 @@ module cpt_lookup
     input  logic     [NUM_PORTS-1:0] l1_resp_ready,
     output l1_resp_t [NUM_PORTS-1:0] l1_resp,
 
-    input  context_t ctx_in,
-    output context_t lookup_snapshot,
+    input  context_t  ctx_in,
+    output snapshot_t lookup_snapshot,
     output logic     lookup_snapshot_load,
     input  logic     walker_lookup_idle,
     input  logic     rwalk_lookup_idle,
@@ -177,7 +177,8 @@ module cpt_lookup
   slot_resp_t [NUM_SLOTS-1:0] slot_resp_d;
 
   // Context
-  context_t snapshot_q;
+  snapshot_t ctx_read;
+  snapshot_t snapshot_q;
   logic snapshot_valid_q;
   logic ctx_changed_q;
   logic lookup_active_q;
@@ -257,6 +258,8 @@ module cpt_lookup
     end
   end
 
+  assign ctx_read = context_snapshot(ctx_in);
+
   // Context snapshot. We keep only whether ctx differed from the snapshot in the
   // previous cycle. A load writes the snapshot from ctx in the load cycle itself,
   // so it also clears the flag, whatever ctx did in that cycle.
@@ -264,7 +267,7 @@ module cpt_lookup
     if (!rst_n) begin
       ctx_changed_q <= 1'b0;
     end else begin
-      ctx_changed_q <= !lookup_snapshot_load && (ctx_in != snapshot_q);
+      ctx_changed_q <= !lookup_snapshot_load && (ctx_read != snapshot_q);
     end
   end
 
@@ -301,7 +304,7 @@ module cpt_lookup
     if (!rst_n) begin
       snapshot_q <= '0;
     end else begin
-      snapshot_q <= ctx_in;
+      snapshot_q <= ctx_read;
     end
   end
 
@@ -358,9 +361,9 @@ module cpt_lookup
   assign slot_alloc = accept_s0 ? slot_alloc_pick : '0;
 
   // Translation regime and key
-  assign sv48_s = snapshot_q.satp.mode == MODE_SV48;
-  assign sv48_vs = snapshot_q.vsatp.mode == MODE_SV48;
-  assign sv48_g = snapshot_q.hgatp.mode == MODE_SV48;
+  assign sv48_s = snapshot_q.satp.sv48;
+  assign sv48_vs = snapshot_q.vsatp.sv48;
+  assign sv48_g = snapshot_q.hgatp.sv48;
 
   always_comb begin
     if (!request_s0.virt) begin

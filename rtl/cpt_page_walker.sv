@@ -16,7 +16,7 @@ module cpt_page_walker
     input  logic                                     rst_n,
     // The modes are the front end's and the range roots the range walker's
     /* verilator lint_off UNUSEDSIGNAL */
-    input  context_t                                 lookup_snapshot,
+    input  snapshot_t                                lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                     lookup_walker_req_valid,
     output logic                                     walker_lookup_req_ready,
@@ -340,7 +340,7 @@ module cpt_page_walker
       .step_start         (event_start),
       .step_from_cache    (event_replay),
       .walk_s1_root_ppn   (event_root_ppn),
-      .walk_g_root_high   (lookup_snapshot.hgatp.ppn[PPN_W-1:2]),
+      .walk_g_root_high   (lookup_snapshot.hgatp.ppn_high),
       .walk_asid          (event_asid),
       .walk_vmid          (event_vmid),
       .walk_xlate         (walk_key_q[event_walk].xlate),

@@ -159,6 +159,44 @@ package cpt_pkg;
     range_root_t       range_root_g;
   } context_t;
 
+  // The part of the context that the block reads, registered by the front end.
+  // Every mode other than Sv48 (Sv48x4 in hgatp) translates as Bare, and the
+  // Sv48x4 root is 16 KiB aligned, so hgatp.PPN[1:0] is never read.
+  typedef struct packed {
+    logic              sv48;
+    logic [ASID_W-1:0] asid;
+    logic [PPN_W-1:0]  ppn;
+  } satp_snapshot_t;
+
+  typedef struct packed {
+    logic              sv48;
+    logic [VMID_W-1:0] vmid;
+    logic [PPN_W-3:0]  ppn_high;
+  } hgatp_snapshot_t;
+
+  typedef struct packed {
+    satp_snapshot_t  satp;
+    satp_snapshot_t  vsatp;
+    hgatp_snapshot_t hgatp;
+    range_root_t     range_root_s;
+    range_root_t     range_root_vs;
+    range_root_t     range_root_g;
+  } snapshot_t;
+
+  function automatic snapshot_t context_snapshot(input context_t level);
+    snapshot_t snapshot;
+    snapshot.satp = '{sv48: level.satp.mode == MODE_SV48, asid: level.satp.asid,
+                      ppn: level.satp.ppn};
+    snapshot.vsatp = '{sv48: level.vsatp.mode == MODE_SV48, asid: level.vsatp.asid,
+                       ppn: level.vsatp.ppn};
+    snapshot.hgatp = '{sv48: level.hgatp.mode == MODE_SV48, vmid: level.hgatp.vmid,
+                       ppn_high: level.hgatp.ppn[PPN_W-1:2]};
+    snapshot.range_root_s = level.range_root_s;
+    snapshot.range_root_vs = level.range_root_vs;
+    snapshot.range_root_g = level.range_root_g;
+    return snapshot;
+  endfunction
+
   // L1 request and response payloads
   typedef struct packed {
     logic [TAG_W-1:0]     tag;

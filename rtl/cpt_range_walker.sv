@@ -15,7 +15,7 @@ module cpt_range_walker
     input  logic                                     rst_n,
     // Only the range-table roots are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  context_t                                 lookup_snapshot,
+    input  snapshot_t                                lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [           1:0]            ctx_cur_valid,
     input  logic         [           1:0][CTX_W-1:0] ctx_cur_idx,

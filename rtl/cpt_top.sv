@@ -85,7 +85,7 @@ module cpt_top
   logic                                       link_rst_n;
 
   // Front end and context
-  context_t                                   lookup_snapshot;
+  snapshot_t                                  lookup_snapshot;
   logic                                       lookup_snapshot_load;
   logic                                       lookup_tlb_valid_s1;
   lookup_key_t                                lookup_tlb_key_s1;

@@ -11,7 +11,7 @@ module cpt_context_table_checker
     input logic rst_n,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    input context_t lookup_snapshot,
+    input snapshot_t lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     lookup_snapshot_load,
 
@@ -82,9 +82,8 @@ module cpt_context_table_checker
     end
   end
 
-  assign current_active[0] = lookup_snapshot.satp.mode == MODE_SV48;
-  assign current_active[1] = lookup_snapshot.vsatp.mode == MODE_SV48 ||
-      lookup_snapshot.hgatp.mode == MODE_SV48;
+  assign current_active[0] = lookup_snapshot.satp.sv48;
+  assign current_active[1] = lookup_snapshot.vsatp.sv48 || lookup_snapshot.hgatp.sv48;
 
   always_comb begin
     for (int v = 0; v < 2; v++) begin

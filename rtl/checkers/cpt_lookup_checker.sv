@@ -17,15 +17,15 @@ module cpt_lookup_checker
     input logic     [NUM_PORTS-1:0] l1_resp_ready,
     input l1_resp_t [NUM_PORTS-1:0] l1_resp,
 
-    input context_t ctx_in,
-    input context_t snapshot_q,
-    input logic     snapshot_valid_q,
-    input logic     ctx_changed_q,
-    input logic     lookup_snapshot_load,
-    input logic     walker_lookup_idle,
-    input logic     rwalk_lookup_idle,
-    input logic     ptlb_lookup_block,
-    input logic     sd_lookup_hold,
+    input context_t  ctx_in,
+    input snapshot_t snapshot_q,
+    input logic      snapshot_valid_q,
+    input logic      ctx_changed_q,
+    input logic      lookup_snapshot_load,
+    input logic      walker_lookup_idle,
+    input logic      rwalk_lookup_idle,
+    input logic      ptlb_lookup_block,
+    input logic      sd_lookup_hold,
 
     input logic valid_s1_q,
     input logic valid_s2_q,
@@ -251,9 +251,10 @@ module cpt_lookup_checker
 
   a_snapshot_loaded :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == $past(
+      lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == context_snapshot(
+      $past(
       ctx_in
-  ))
+  )))
   else note_failure("a_snapshot_loaded");
 
   a_snapshot_held :
@@ -271,17 +272,19 @@ module cpt_lookup_checker
   // checking_q is taken as a sampled value, because the flag holds its reset
   // value at the release edge.
   a_ctx_changed :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == ($past(
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == (context_snapshot(
+      $past(
       ctx_in
-  ) != snapshot_q))
+  )) != snapshot_q))
   else note_failure("a_ctx_changed");
 
   // A request is translated with the ctx of the cycle before its acceptance
   a_accept_context :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      |accept |-> snapshot_valid_q && snapshot_q == $past(
+      |accept |-> snapshot_valid_q && snapshot_q == context_snapshot(
+      $past(
       ctx_in
-  ))
+  )))
   else note_failure("a_accept_context");
 
 endmodule

@@ -5,7 +5,7 @@ module cpt_range_walker_checker
 (
     input logic                       clk,
     input logic                       rst_n,
-    input context_t                   lookup_snapshot,
+    input snapshot_t                  lookup_snapshot,
     input logic                       walker_rwalk_trigger_valid,
     // Only the stage of the trigger decides whether a search starts
     /* verilator lint_off UNUSEDSIGNAL */

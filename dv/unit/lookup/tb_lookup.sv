@@ -31,7 +31,7 @@ module tb_lookup;
   logic         [NUM_PORTS-1:0]              l1_resp_ready;
   l1_resp_t     [NUM_PORTS-1:0]              l1_resp;
   context_t                                  ctx_in;
-  context_t                                  lookup_snapshot;
+  snapshot_t                                 lookup_snapshot;
   logic                                      lookup_snapshot_load;
   logic                                      walker_lookup_idle;
   logic                                      rwalk_lookup_idle;
@@ -167,6 +167,32 @@ module tb_lookup;
     if (vs_on) return XLATE_VS;
     if (g_on) return XLATE_G;
     return XLATE_BARE;
+  endfunction
+
+  // The context bits the block reads. Every mode but Sv48 translates as Bare,
+  // and hgatp bits 59:58 and PPN[1:0] are never used.
+  function automatic context_t model_read(input context_t level);
+    context_t read;
+    read = level;
+    read.satp.mode = level.satp.mode == 4'd9 ? 4'd9 : 4'd0;
+    read.vsatp.mode = level.vsatp.mode == 4'd9 ? 4'd9 : 4'd0;
+    read.hgatp.mode = level.hgatp.mode == 4'd9 ? 4'd9 : 4'd0;
+    read.hgatp.reserved = '0;
+    read.hgatp.ppn[1:0] = '0;
+    return read;
+  endfunction
+
+  function automatic bit snapshot_equal(input snapshot_t snapshot, input context_t level);
+    return snapshot.satp.sv48 == (level.satp.mode == 4'd9) &&
+        snapshot.satp.asid == level.satp.asid && snapshot.satp.ppn == level.satp.ppn &&
+        snapshot.vsatp.sv48 == (level.vsatp.mode == 4'd9) &&
+        snapshot.vsatp.asid == level.vsatp.asid && snapshot.vsatp.ppn == level.vsatp.ppn &&
+        snapshot.hgatp.sv48 == (level.hgatp.mode == 4'd9) &&
+        snapshot.hgatp.vmid == level.hgatp.vmid &&
+        snapshot.hgatp.ppn_high == level.hgatp.ppn[43:2] &&
+        snapshot.range_root_s == level.range_root_s &&
+        snapshot.range_root_vs == level.range_root_vs &&
+        snapshot.range_root_g == level.range_root_g;
   endfunction
 
   function automatic lookup_key_t model_key(input context_t level, input xlate_e xlate,
@@ -694,7 +720,7 @@ module tb_lookup;
         end
       end
       open = cycles_out_of_reset >= 1 && outstanding() < NUM_SLOTS && !sd_lookup_hold &&
-          !ptlb_lookup_block && snapshot_valid_model && ctx_prev == snapshot_model;
+          !ptlb_lookup_block && snapshot_valid_model && model_read(ctx_prev) == snapshot_model;
       for (int p = 0; p < NUM_PORTS; p++) begin
         int other;
         other = NUM_PORTS - 1 - p;
@@ -714,19 +740,19 @@ module tb_lookup;
       end
       if (outstanding() == NUM_SLOTS) count_slots_full++;
       if (l1_req_valid == '1 && open && !blocked[0] && !blocked[1]) count_both_valid++;
-      if (snapshot_valid_model && ctx_prev != snapshot_model && outstanding() != 0) begin
+      if (snapshot_valid_model && model_read(ctx_prev) != snapshot_model && outstanding() != 0) begin
         count_context_wait++;
       end
       if (l1_req_valid != '0 && (sd_lookup_hold || ptlb_lookup_block)) count_held++;
       if (cycles_out_of_reset == 0 && l1_req_valid != '0) count_first_cycle_request++;
 
       load_expect = cycles_out_of_reset >= 1 &&
-          !(snapshot_valid_model && ctx_prev == snapshot_model) && outstanding() == 0 &&
+          !(snapshot_valid_model && model_read(ctx_prev) == snapshot_model) && outstanding() == 0 &&
           walker_lookup_idle && rwalk_lookup_idle;
       if (lookup_snapshot_load !== load_expect) begin
         fail($sformatf("snapshot load %0b, expected %0b", lookup_snapshot_load, load_expect));
       end
-      if (snapshot_valid_model && lookup_snapshot !== snapshot_model) begin
+      if (snapshot_valid_model && !snapshot_equal(lookup_snapshot, snapshot_model)) begin
         fail("snapshot differs from the ctx of its load cycle");
       end
 
@@ -1075,15 +1101,16 @@ module tb_lookup;
       end
 
       // Snapshot model. A load takes ctx of its own cycle.
-      if (lookup_snapshot_load && ctx_in != ctx_prev) count_load_change++;
-      if (snapshot_valid_model && ctx_prev != snapshot_model && ctx_in == snapshot_model) begin
+      if (lookup_snapshot_load && model_read(ctx_in) != model_read(ctx_prev)) count_load_change++;
+      if (snapshot_valid_model && model_read(ctx_prev) != snapshot_model &&
+          model_read(ctx_in) == snapshot_model) begin
         if (lookup_snapshot_load) count_revert_load++;
         else count_revert_wait++;
       end
       if (cycles_out_of_reset <= 1 && ctx_in != ctx_prev) count_reset_change++;
       load_prev = lookup_snapshot_load;
       if (lookup_snapshot_load) begin
-        snapshot_model = ctx_in;
+        snapshot_model = model_read(ctx_in);
         snapshot_valid_model = 1;
         count_load++;
       end
@@ -1255,7 +1282,7 @@ module tb_lookup;
     waited   = 0;
     @(negedge clk);
     @(negedge clk);
-    while (!(snapshot_valid_model && snapshot_model == level) && waited < 2000) begin
+    while (!(snapshot_valid_model && snapshot_model == model_read(level)) && waited < 2000) begin
       @(negedge clk);
       waited++;
     end
@@ -1459,7 +1486,7 @@ module tb_lookup;
   task automatic expect_snapshot(input context_t level, input int loads, input string name);
     if (count_load != loads)
       fail($sformatf("%s: %0d snapshot loads, expected %0d", name, count_load, loads));
-    if (lookup_snapshot !== level)
+    if (!snapshot_equal(lookup_snapshot, level))
       fail($sformatf("%s: snapshot is not the expected context", name));
   endtask
 

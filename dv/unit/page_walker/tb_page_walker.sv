@@ -13,7 +13,11 @@ module tb_page_walker;
   logic rst_n = 1'b1;
   logic link_rst_n = 1'b1;
 
+  // Context levels as set by the tests, and the snapshot the unit reads
   context_t lookup_snapshot;
+  snapshot_t unit_snapshot;
+
+  assign unit_snapshot = context_snapshot(lookup_snapshot);
   logic lookup_walker_req_valid;
   logic walker_lookup_req_ready;
   walk_req_t lookup_walker_req;
@@ -72,7 +76,7 @@ module tb_page_walker;
   cpt_page_walker u_walker (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .lookup_snapshot           (lookup_snapshot),
+      .lookup_snapshot           (unit_snapshot),
       .lookup_walker_req_valid   (lookup_walker_req_valid),
       .walker_lookup_req_ready   (walker_lookup_req_ready),
       .lookup_walker_req         (lookup_walker_req),

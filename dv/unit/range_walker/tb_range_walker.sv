@@ -15,7 +15,11 @@ module tb_range_walker;
   logic rst_n = 1'b1;
   logic link_rst_n = 1'b1;
 
+  // Context levels as set by the tests, and the snapshot the unit reads
   context_t lookup_snapshot;
+  snapshot_t unit_snapshot;
+
+  assign unit_snapshot = context_snapshot(lookup_snapshot);
   logic [1:0] ctx_cur_valid;
   logic [1:0][CTX_W-1:0] ctx_cur_idx;
   logic walker_rwalk_trigger_valid;
@@ -65,7 +69,7 @@ module tb_range_walker;
   cpt_range_walker u_range_walker (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .lookup_snapshot           (lookup_snapshot),
+      .lookup_snapshot           (unit_snapshot),
       .ctx_cur_valid             (ctx_cur_valid),
       .ctx_cur_idx               (ctx_cur_idx),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),

@@ -301,14 +301,35 @@ range.
 The range walker starts after a page-walk fill when the relevant root is
 enabled, and runs one search at a time. A trigger that arrives while it is busy
 is dropped. It processes a node beat by beat as the burst returns, so no node
-buffer is needed. A malformed node, an AXI error or a tree deeper than eight
-levels ends the search without a fill and sets a sticky status bit. For V=1 it
-first finds the G range of the GPA, then searches the VS table, translating
-each VS node address through a G range (the last one is reused while it covers
-the node). The fill is the intersection of the two ranges with offset o1 + o2,
-or the G range alone when vsatp is bare. The range table must agree with the
-page tables. This is the software's duty, because the page walk answers the
-request and the range entry serves only later lookups.
+buffer is needed, and acts on the node in the cycle after the last beat. A
+malformed node, an AXI error or a tree deeper than eight levels ends the search
+without a fill and sets a sticky status bit.
+
+For V=1 with both stages it searches the VS table for the GVA page and
+translates each VS node address, a GPA, through a G range. It keeps the last G
+range it found and reuses it for the next node while it covers it. Otherwise a
+nested search of the G table finds one. The kept range is cleared at the start
+of every search, so it never outlives the search that found it. Reading a VS
+node is an implicit G-stage access, so the G range must give R, A and U, and
+when it does not the search ends without a fill and without a status bit (no
+request waits for a range search, and the page walks that follow fault as the
+privileged specification requires). Once the VS descriptor (base1, limit1, o1)
+is found, the GPA is page + o1, and a final G search gives (base2, limit2, o2).
+The fill is the intersection of the two ranges in GVA space with offset
+o1 + o2. The range table must agree with the page tables. This is the
+software's duty, because the page walk answers the request and the range entry
+serves only later lookups.
+
+Every cycle after a burst does at most one wide add or one bound compare. The
+cover check of a VS node (compare with the kept range and its permissions) is
+registered in a COVER cycle before XLATE adds the G offset to the node address,
+the GPA sum has a cycle of its own before the final G search, and the two GVA
+bounds of the G range go through one subtractor in two cycles. For example, a
+VS+G search with two VS levels whose nodes lie in one G range runs COVER and
+XLATE (nothing kept yet, so a G search follows), the G search's nodes, COVER
+and XLATE again (now covered, so the root's address is translated), the root's
+burst and DECIDE, COVER and XLATE for the leaf, the leaf's burst and DECIDE,
+GPA_SUM and GPA_ROOT, the final G search, BOUNDS, BOUNDS_HIGH, CLIP and FILL.
 
 Shootdown
 ---------

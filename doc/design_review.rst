@@ -8,6 +8,10 @@ again in the same way and found SR-1 to SR-6. The Murphi models found MF-1 and
 MF-2, and a review of the design as documented after those changes, again by a
 reviewer with no part in it, found RV-1 to RV-9. The later move of the
 walk-cache probe one cycle back, for timing, was reviewed the same way (WP-1).
+The plan that split the range walker's wide operations over more cycles, moved
+the range TLB's shootdown compare onto the front end's key register and added
+the G-stage check of VS node reads was reviewed in the same way, and found
+TR-1 and TR-2.
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -346,3 +350,22 @@ models run under ``make model``, outside CI.
      - Walker checker (``a_probe_state``, ``a_probe_to_apply``,
        ``a_probe_no_event``), ``make formal`` walker job, top-level
        ``walk_race``, ``make targets-nested``.
+   * - TR-1
+     - Timing review. A VS+G search for VMID 3 keeps G range R. An INV_GPA
+       covering R completes, and a later search whose VS root GPA lies in R
+       reads the root at R's old host address and fills a combined entry from
+       memory the hypervisor has remapped. A VMID switch reuses R the same way.
+     - data corruption
+     - The kept G range is cleared at the start of every search, as the RTL
+       already did (the plan's example wrongly carried it over), so it never
+       serves another search. A checker assertion holds the rule.
+     - Range walker checker ``a_g_range_cleared``, dv/unit/range_walker (a
+       search keeps the G range of its root, the G table changes, and the
+       second search for the same page must search the G table again).
+   * - TR-2
+     - Timing review. COVER after a nested G search must find the new range
+       covering the node, or the walker would start the same G search again.
+     - hang
+     - None needed, because the G search's hit test and the cover test are
+       the same inclusive compare over 38 bits. A checker assertion holds it.
+     - Range walker checker ``a_g_range_covers``, dv/unit/range_walker.

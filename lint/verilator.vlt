@@ -7,6 +7,10 @@
 // Unit outputs for the shootdown engine, not yet built
 
 
+// The page walker's epoch output has no reader at the top, because the range
+// walker tracks bumps itself
+lint_off -rule PINCONNECTEMPTY -file "*rtl/cpt_top.sv" -match "*'walker_epoch'*"
+
 // Package parameters
 // The package holds the widths and codes of every unit, built or not, and
 // some codes (MODE_BARE, AXI_RESP_OKAY) are named for the reader only.

@@ -7,6 +7,7 @@
 // cycle after its last beat. Under VS+G every VS node address goes through a
 // G range (found by a nested G search when the last one does not cover it),
 // and the VS descriptor is finally intersected with the G range of its GPA.
+// Each cycle after a burst does at most one wide add or one bound compare.
 
 module cpt_range_walker
   import cpt_pkg::*;
@@ -24,7 +25,6 @@ module cpt_range_walker
     /* verilator lint_off UNUSEDSIGNAL */
     input  fill_t                                    walker_rwalk_trigger,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [   EPOCH_W-1:0]            walker_epoch,
     input  logic                                     sd_walker_bump,
     output logic                                     rwalk_axi_req_valid,
     input  logic                                     axi_rwalk_req_ready,
@@ -43,7 +43,8 @@ module cpt_range_walker
   localparam int unsigned NODE_ADDR_W = PA_W - 6;
   localparam int unsigned BEAT_W = 3;
   localparam int unsigned DEPTH_W = 3;
-  localparam int unsigned WIDE_W = PPN_W + 2;
+  // The GVA to GPA shift of a VS+G search lies between -2^36 and 2^38
+  localparam int unsigned SHIFT_W = PN_W + 2;
 
   localparam logic [DEPTH_W-1:0] DEPTH_LAST = DEPTH_W'(RANGE_DEPTH_MAX - 1);
 
@@ -57,9 +58,12 @@ module cpt_range_walker
     RWALK_ISSUE,
     RWALK_BURST,
     RWALK_DECIDE,
+    RWALK_COVER,
     RWALK_XLATE,
+    RWALK_GPA_SUM,
     RWALK_GPA_ROOT,
     RWALK_BOUNDS,
+    RWALK_BOUNDS_HIGH,
     RWALK_CLIP,
     RWALK_FILL
   } rwalk_state_e;
@@ -94,7 +98,6 @@ module cpt_range_walker
 
   logic start_clk;
   logic [PN_W-1:0] page_q;
-  logic [EPOCH_W-1:0] epoch_q;
 
   logic [BEAT_W-1:0] beat_q;
   logic header_leaf_q;
@@ -130,14 +133,17 @@ module cpt_range_walker
   logic result_span_clk;
   logic result_attr_clk;
   logic grange_valid_q;
-  span_t grange_span_q;
-  span_t grange_span_d;
+  logic [PN_W-1:0] grange_base_q;
+  logic [PN_W-1:0] grange_limit_q;
+  logic [PN_W-1:0] grange_base_d;
+  logic [PN_W-1:0] grange_limit_d;
   attr_t grange_attr_q;
-  logic grange_span_load;
+  logic grange_base_load;
+  logic grange_limit_load;
   logic grange_attr_load;
-  logic grange_span_clk;
+  logic grange_base_clk;
+  logic grange_limit_clk;
   logic grange_attr_clk;
-  logic gpa_carry_q;
 
   logic [2:0] error_q;
   logic [2:0] error_d;
@@ -168,11 +174,14 @@ module cpt_range_walker
 
   // Translation of VS node addresses and the final GPA
   logic [PPN_W-1:0] vs_node_page;
+  logic vs_node_above_space;
   logic vs_node_covered;
-  logic [PPN_W:0] gpa_sum;
-  logic [WIDE_W-1:0] vs_offset_wide;
-  logic [WIDE_W-1:0] low_wide;
-  logic [WIDE_W-1:0] high_wide;
+  logic vs_node_denied;
+  logic cover_hit_q;
+  logic cover_denied_q;
+  logic [PPN_W-1:0] gpa_sum;
+  logic [SHIFT_W-1:0] bound_gpa;
+  logic [SHIFT_W-1:0] bound_gva;
   logic [VPN_W-1:0] clip_base;
   logic [VPN_W-1:0] clip_limit;
   logic g_search_start;
@@ -199,18 +208,18 @@ module cpt_range_walker
   );
 
   always_ff @(posedge start_clk) begin
-    page_q  <= walker_rwalk_trigger.page;
-    epoch_q <= walker_epoch;
+    page_q <= walker_rwalk_trigger.page;
   end
 
-  // Staleness
-  assign stale = stale_q || sd_walker_bump || epoch_q != walker_epoch;
+  // Staleness. The epoch moves only on a bump, so a bump seen since the
+  // start, that of the start cycle included, is all we need to know.
+  assign stale = stale_q || sd_walker_bump;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q <= 1'b0;
     end else if (start) begin
-      stale_q <= 1'b0;
+      stale_q <= sd_walker_bump;
     end else if (state_q != RWALK_IDLE && stale) begin
       stale_q <= 1'b1;
     end
@@ -342,13 +351,27 @@ module cpt_range_walker
     end
   end
 
-  // VS node address through the last G range
+  // VS node address through the last G range. A node read is an implicit
+  // G-stage access, so the range must give R, A and U (MXR does not apply).
   assign vs_node_page = vs_node_q[NODE_ADDR_W-1:6];
-  assign vs_node_covered = grange_valid_q && vs_node_page[PPN_W-1:PN_W] == '0 &&
-      grange_span_q.base <= vs_node_page[PN_W-1:0] && vs_node_page[PN_W-1:0] <= grange_span_q.limit;
+  assign vs_node_above_space = vs_node_page[PPN_W-1:PN_W] != '0;
+  assign vs_node_covered = grange_valid_q && !vs_node_above_space &&
+      grange_base_q <= vs_node_page[PN_W-1:0] && vs_node_page[PN_W-1:0] <= grange_limit_q;
+  assign vs_node_denied = !grange_attr_q.perm.r || !grange_attr_q.perm.a || !grange_attr_q.perm.u;
 
-  // GPA of the page under VS+G, with the carry that tells a wrapped offset
-  assign gpa_sum = (PPN_W + 1)'(page_q) + (PPN_W + 1)'(result_attr_q.offset);
+  // The compare is registered in COVER, and XLATE only adds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_hit_q <= 1'b0;
+      cover_denied_q <= 1'b0;
+    end else if (state_q == RWALK_COVER) begin
+      cover_hit_q <= vs_node_covered;
+      cover_denied_q <= vs_node_denied;
+    end
+  end
+
+  // GPA of the page under VS+G
+  assign gpa_sum = PPN_W'(page_q) + result_attr_q.offset;
 
   // Control
   always_comb begin
@@ -358,7 +381,7 @@ module cpt_range_walker
       RWALK_IDLE: begin
         if (start) begin
           descent_d = DESCENT_MAIN;
-          state_d   = walker_rwalk_trigger.stage == STAGE_VSG ? RWALK_XLATE : RWALK_ISSUE;
+          state_d   = walker_rwalk_trigger.stage == STAGE_VSG ? RWALK_COVER : RWALK_ISSUE;
         end
       end
       RWALK_ISSUE: begin
@@ -370,7 +393,7 @@ module cpt_range_walker
       RWALK_DECIDE: begin
         state_d = RWALK_IDLE;
         if (!stale && descend) begin
-          state_d = capture_into_vs ? RWALK_XLATE : RWALK_ISSUE;
+          state_d = capture_into_vs ? RWALK_COVER : RWALK_ISSUE;
         end else if (!stale && leaf_found) begin
           case (descent_q)
             DESCENT_MAIN: begin
@@ -378,33 +401,38 @@ module cpt_range_walker
               if (result_span_q.limit[PN_W-1:VPN_W] != '0) begin
                 state_d = RWALK_IDLE;
               end else if (stage_q == STAGE_VSG) begin
-                state_d = RWALK_GPA_ROOT;
+                state_d = RWALK_GPA_SUM;
               end else begin
                 state_d = RWALK_FILL;
               end
             end
-            DESCENT_NODE: state_d = RWALK_XLATE;
+            DESCENT_NODE: state_d = RWALK_COVER;
             default: state_d = RWALK_BOUNDS;
           endcase
         end
       end
+      RWALK_COVER: state_d = stale ? RWALK_IDLE : RWALK_XLATE;
+      // A node that the G range covers but does not let us read ends the
+      // search, like one that no G range covers
       RWALK_XLATE: begin
-        if (stale || (!vs_node_covered && vs_node_page[PPN_W-1:PN_W] != '0)) begin
+        if (stale || (cover_hit_q ? cover_denied_q : vs_node_above_space)) begin
           state_d = RWALK_IDLE;
         end else begin
           state_d   = RWALK_ISSUE;
-          descent_d = vs_node_covered ? DESCENT_MAIN : DESCENT_NODE;
+          descent_d = cover_hit_q ? DESCENT_MAIN : DESCENT_NODE;
         end
       end
+      RWALK_GPA_SUM: state_d = stale ? RWALK_IDLE : RWALK_GPA_ROOT;
       RWALK_GPA_ROOT: begin
-        if (stale || vs_node_page[PPN_W-1:PN_W] != '0) begin
+        if (stale || vs_node_above_space) begin
           state_d = RWALK_IDLE;
         end else begin
           state_d   = RWALK_ISSUE;
           descent_d = DESCENT_FINAL;
         end
       end
-      RWALK_BOUNDS: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
+      RWALK_BOUNDS: state_d = stale ? RWALK_IDLE : RWALK_BOUNDS_HIGH;
+      RWALK_BOUNDS_HIGH: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
       RWALK_CLIP: state_d = stale ? RWALK_IDLE : RWALK_FILL;
       RWALK_FILL: begin
         if (stale || !fill_ctx_valid || rtlb_rwalk_fill_ready) state_d = RWALK_IDLE;
@@ -413,8 +441,8 @@ module cpt_range_walker
     endcase
   end
 
-  assign g_search_start = state_q inside {RWALK_XLATE, RWALK_GPA_ROOT} &&
-      state_d == RWALK_ISSUE && descent_d != DESCENT_MAIN;
+  // Also taken on the way to IDLE, where it does no harm
+  assign g_search_start = (state_q == RWALK_XLATE && !cover_hit_q) || state_q == RWALK_GPA_ROOT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,7 +486,7 @@ module cpt_range_walker
       req_addr_d = start_root.node;
     end else if (child_capture && !capture_into_vs) begin
       req_addr_load = 1'b1;
-    end else if (state_q == RWALK_XLATE && vs_node_covered) begin
+    end else if (state_q == RWALK_XLATE && cover_hit_q) begin
       req_addr_load = 1'b1;
       req_addr_d = {vs_node_page + grange_attr_q.offset, vs_node_q[5:0]};
     end else if (g_search_start) begin
@@ -489,9 +517,9 @@ module cpt_range_walker
       vs_node_d = lookup_snapshot.range_root_vs.node;
     end else if (child_capture && capture_into_vs) begin
       vs_node_load = 1'b1;
-    end else if (state_q == RWALK_DECIDE && leaf_found && descent_q == DESCENT_MAIN) begin
+    end else if (state_q == RWALK_GPA_SUM) begin
       vs_node_load = 1'b1;
-      vs_node_d = {gpa_sum[PPN_W-1:0], 6'b0};
+      vs_node_d = {gpa_sum, 6'b0};
     end
   end
 
@@ -522,7 +550,7 @@ module cpt_range_walker
     result_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
     if (beat_take && attr_beat && take_attr_q && descent_q == DESCENT_MAIN) begin
       result_attr_load = 1'b1;
-    end else if (state_q == RWALK_BOUNDS) begin
+    end else if (state_q == RWALK_BOUNDS_HIGH) begin
       result_attr_load = 1'b1;
       result_attr_d = {result_attr_q.offset + grange_attr_q.offset, result_attr_q.perm};
     end
@@ -552,44 +580,56 @@ module cpt_range_walker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grange_valid_q <= 1'b0;
-      gpa_carry_q <= 1'b0;
-    end else begin
-      if (start || g_search_start) begin
-        grange_valid_q <= 1'b0;
-      end else if (state_q == RWALK_DECIDE && leaf_found && descent_q != DESCENT_MAIN) begin
-        grange_valid_q <= 1'b1;
-      end
-      if (state_q == RWALK_DECIDE && descent_q == DESCENT_MAIN) gpa_carry_q <= gpa_sum[PPN_W];
+    end else if (start || g_search_start) begin
+      grange_valid_q <= 1'b0;
+    end else if (state_q == RWALK_DECIDE && leaf_found && descent_q != DESCENT_MAIN) begin
+      grange_valid_q <= 1'b1;
     end
   end
 
-  // Bounds of the G range in GVA space. The GVA to GPA offset is taken as
-  // negative when page + offset wrapped, so the bounds stay exact for guests
-  // whose GPA lies below the GVA. The lower bound is at most the page and the
-  // upper bound at least the page, so a sign and a 36-bit overflow flag are
-  // all we keep beyond the low bits.
-  assign vs_offset_wide = {gpa_carry_q, gpa_carry_q, result_attr_q.offset};
-  assign low_wide = WIDE_W'(grange_span_q.base) - vs_offset_wide;
-  assign high_wide = WIDE_W'(grange_span_q.limit) - vs_offset_wide;
+  // Bounds of the G range in GVA space, the lower one in BOUNDS and the upper
+  // one in BOUNDS_HIGH through one subtractor. The page is below 2^36 and its
+  // GPA below 2^38, so the shift (GPA - page) is the low 40 bits of the VS
+  // offset taken as signed. The lower bound is at most the page and the upper
+  // bound at least the page, so a sign and a 36-bit overflow flag are all we
+  // keep beyond the low bits.
+  assign bound_gpa = SHIFT_W'(state_q == RWALK_BOUNDS ? grange_base_q : grange_limit_q);
+  assign bound_gva = bound_gpa - result_attr_q.offset[SHIFT_W-1:0];
 
   always_comb begin
-    grange_span_load = 1'b0;
-    grange_span_d = {prev_q, word_page};
+    grange_base_load = 1'b0;
+    grange_base_d = prev_q;
     if (descriptor_hit && descent_q != DESCENT_MAIN) begin
-      grange_span_load = 1'b1;
+      grange_base_load = 1'b1;
     end else if (state_q == RWALK_BOUNDS) begin
-      grange_span_load = 1'b1;
-      grange_span_d.base = {1'b0, low_wide[WIDE_W-1], low_wide[VPN_W-1:0]};
-      grange_span_d.limit = {1'b0, high_wide[WIDE_W-1:VPN_W] != '0, high_wide[VPN_W-1:0]};
+      grange_base_load = 1'b1;
+      grange_base_d = {1'b0, bound_gva[SHIFT_W-1], bound_gva[VPN_W-1:0]};
+    end
+  end
+
+  always_comb begin
+    grange_limit_load = 1'b0;
+    grange_limit_d = word_page;
+    if (descriptor_hit && descent_q != DESCENT_MAIN) begin
+      grange_limit_load = 1'b1;
+    end else if (state_q == RWALK_BOUNDS_HIGH) begin
+      grange_limit_load = 1'b1;
+      grange_limit_d = {1'b0, bound_gva[SHIFT_W-1:VPN_W] != '0, bound_gva[VPN_W-1:0]};
     end
   end
 
   assign grange_attr_load = beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN;
 
-  cpt_clock_gate u_grange_span_gate (
+  cpt_clock_gate u_grange_base_gate (
       .clk      (clk),
-      .enable   (grange_span_load),
-      .gated_clk(grange_span_clk)
+      .enable   (grange_base_load),
+      .gated_clk(grange_base_clk)
+  );
+
+  cpt_clock_gate u_grange_limit_gate (
+      .clk      (clk),
+      .enable   (grange_limit_load),
+      .gated_clk(grange_limit_clk)
   );
 
   cpt_clock_gate u_grange_attr_gate (
@@ -598,8 +638,12 @@ module cpt_range_walker
       .gated_clk(grange_attr_clk)
   );
 
-  always_ff @(posedge grange_span_clk) begin
-    grange_span_q <= grange_span_d;
+  always_ff @(posedge grange_base_clk) begin
+    grange_base_q <= grange_base_d;
+  end
+
+  always_ff @(posedge grange_limit_clk) begin
+    grange_limit_q <= grange_limit_d;
   end
 
   always_ff @(posedge grange_attr_clk) begin
@@ -608,12 +652,12 @@ module cpt_range_walker
 
   // Intersection with the VS descriptor
   always_comb begin
-    clip_base = grange_span_q.base[VPN_W-1:0];
-    if (grange_span_q.base[VPN_W] || clip_base < result_span_q.base[VPN_W-1:0]) begin
+    clip_base = grange_base_q[VPN_W-1:0];
+    if (grange_base_q[VPN_W] || clip_base < result_span_q.base[VPN_W-1:0]) begin
       clip_base = result_span_q.base[VPN_W-1:0];
     end
-    clip_limit = grange_span_q.limit[VPN_W-1:0];
-    if (grange_span_q.limit[VPN_W] || clip_limit > result_span_q.limit[VPN_W-1:0]) begin
+    clip_limit = grange_limit_q[VPN_W-1:0];
+    if (grange_limit_q[VPN_W] || clip_limit > result_span_q.limit[VPN_W-1:0]) begin
       clip_limit = result_span_q.limit[VPN_W-1:0];
     end
   end

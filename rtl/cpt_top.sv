@@ -125,7 +125,6 @@ module cpt_top
   fill_t                                      walker_ptlb_fill;
   logic                                       sd_walker_bump;
   cmd_t                                       sd_walker_cmd;
-  logic         [   EPOCH_W-1:0]              walker_epoch;
   logic                                       walker_rwalk_trigger_valid;
   fill_t                                      walker_rwalk_trigger;
 
@@ -309,7 +308,7 @@ module cpt_top
       .walker_axi_active         (walker_axi_active),
       .sd_walker_bump            (sd_walker_bump),
       .sd_walker_cmd             (sd_walker_cmd),
-      .walker_epoch              (walker_epoch),
+      .walker_epoch              (),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
       .ctx_cur_valid             (ctx_cur_valid),
@@ -390,7 +389,6 @@ module cpt_top
       .ctx_cur_idx               (ctx_cur_idx),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
-      .walker_epoch              (walker_epoch),
       .sd_walker_bump            (sd_walker_bump),
       .rwalk_axi_req_valid       (rwalk_axi_req_valid),
       .axi_rwalk_req_ready       (axi_rwalk_req_ready),

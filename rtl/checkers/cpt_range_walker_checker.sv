@@ -11,7 +11,6 @@ module cpt_range_walker_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input fill_t                      walker_rwalk_trigger,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic         [EPOCH_W-1:0] walker_epoch,
     input logic                       sd_walker_bump,
     input logic                       rwalk_axi_req_valid,
     input logic                       axi_rwalk_req_ready,
@@ -22,14 +21,18 @@ module cpt_range_walker_checker
     input logic                       rtlb_rwalk_fill_ready,
     input range_entry_t               rwalk_rtlb_fill,
     input logic                       rwalk_lookup_idle,
-    input logic         [        2:0] rwalk_regs_error
+    input logic         [        2:0] rwalk_regs_error,
+
+    // Internal: the kept G range
+    input logic start,
+    input logic grange_valid_q,
+    input logic vs_node_covered
 );
 
   logic core_up_q;
   logic req_fire;
   logic burst_open_q;
   logic [2:0] beat_count_q;
-  logic [EPOCH_W-1:0] search_epoch_q;
   logic search_stale_q;
   logic trigger_starts;
 
@@ -45,7 +48,7 @@ module cpt_range_walker_checker
     endcase
   end
 
-  // Burst bookkeeping and the epoch of the running search
+  // Burst bookkeeping and whether the running search went stale
   // The disables also name the reset itself. From a random start with the
   // synchronized reset already low, this flop sees no reset edge and keeps its
   // start value until the first clock.
@@ -54,7 +57,6 @@ module cpt_range_walker_checker
       core_up_q <= 1'b0;
       burst_open_q <= 1'b0;
       beat_count_q <= '0;
-      search_epoch_q <= '0;
       search_stale_q <= 1'b0;
     end else begin
       core_up_q <= 1'b1;
@@ -66,8 +68,7 @@ module cpt_range_walker_checker
         if (axi_rwalk_beat_last) burst_open_q <= 1'b0;
       end
       if (rwalk_lookup_idle && walker_rwalk_trigger_valid) begin
-        search_epoch_q <= walker_epoch;
-        search_stale_q <= 1'b0;
+        search_stale_q <= sd_walker_bump;
       end else if (sd_walker_bump) begin
         search_stale_q <= 1'b1;
       end
@@ -101,7 +102,7 @@ module cpt_range_walker_checker
   // Fills
   a_fill_fresh :
   assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
-    rwalk_rtlb_fill_valid |-> !search_stale_q && !sd_walker_bump && walker_epoch == search_epoch_q);
+    rwalk_rtlb_fill_valid |-> !search_stale_q && !sd_walker_bump);
 
   a_fill_range :
   assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
@@ -113,7 +114,18 @@ module cpt_range_walker_checker
     rwalk_rtlb_fill_valid && !rtlb_rwalk_fill_ready |=>
       (rwalk_rtlb_fill_valid && $stable(
       rwalk_rtlb_fill
-  )) || sd_walker_bump || walker_epoch != search_epoch_q);
+  )) || sd_walker_bump);
+
+  // The kept G range never outlives its search, so no shootdown, VMID switch
+  // or table change can leave a stale one behind
+  a_g_range_cleared :
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) start |=> !grange_valid_q);
+
+  // A G range just found covers the page it was searched for, which is what
+  // keeps COVER from starting the same G search twice
+  a_g_range_covers :
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+    $rose(grange_valid_q) |-> vs_node_covered);
 
   // Error pulses
   a_error_onehot :
@@ -177,7 +189,6 @@ bind cpt_range_walker cpt_range_walker_checker u_range_walker_checker (
     .lookup_snapshot           (lookup_snapshot),
     .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
     .walker_rwalk_trigger      (walker_rwalk_trigger),
-    .walker_epoch              (walker_epoch),
     .sd_walker_bump            (sd_walker_bump),
     .rwalk_axi_req_valid       (rwalk_axi_req_valid),
     .axi_rwalk_req_ready       (axi_rwalk_req_ready),
@@ -188,5 +199,8 @@ bind cpt_range_walker cpt_range_walker_checker u_range_walker_checker (
     .rtlb_rwalk_fill_ready     (rtlb_rwalk_fill_ready),
     .rwalk_rtlb_fill           (rwalk_rtlb_fill),
     .rwalk_lookup_idle         (rwalk_lookup_idle),
-    .rwalk_regs_error          (rwalk_regs_error)
+    .rwalk_regs_error          (rwalk_regs_error),
+    .start                     (start),
+    .grange_valid_q            (grange_valid_q),
+    .vs_node_covered           (vs_node_covered)
 );

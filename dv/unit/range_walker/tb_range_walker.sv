@@ -24,7 +24,6 @@ module tb_range_walker;
   logic [1:0][CTX_W-1:0] ctx_cur_idx;
   logic walker_rwalk_trigger_valid;
   fill_t walker_rwalk_trigger;
-  logic [EPOCH_W-1:0] walker_epoch;
   logic sd_walker_bump;
   logic rwalk_axi_req_valid;
   logic axi_rwalk_req_ready;
@@ -74,7 +73,6 @@ module tb_range_walker;
       .ctx_cur_idx               (ctx_cur_idx),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
-      .walker_epoch              (walker_epoch),
       .sd_walker_bump            (sd_walker_bump),
       .rwalk_axi_req_valid       (rwalk_axi_req_valid),
       .axi_rwalk_req_ready       (axi_rwalk_req_ready),
@@ -171,16 +169,12 @@ module tb_range_walker;
   int unsigned fill_ready_percent = 70;
   int unsigned all_walks_percent = 10;
   int unsigned ctx_invalid_percent = 10;
+  // Node windows whose G range does not let the guest read its nodes
+  int unsigned window_deny_percent = 0;
 
   always @(negedge clk) begin
     rtlb_rwalk_fill_ready <= chance(fill_ready_percent);
     walker_axi_active <= chance(all_walks_percent) ? 4'hF : 4'(rand64());
-  end
-
-  // Epoch, incremented by a bump as the page walker does
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) walker_epoch <= '0;
-    else if (sd_walker_bump) walker_epoch <= walker_epoch + 1'b1;
   end
 
   function automatic void fail(input string what);
@@ -200,6 +194,7 @@ module tb_range_walker;
   int unsigned cover_top_limit = 0;
   int unsigned cover_depth[int];
   int unsigned cover_uncovered = 0;
+  int unsigned cover_g_fresh = 0;
   int unsigned cover_busy_drop = 0;
   int unsigned cover_bump = 0;
   int unsigned cover_withdraw = 0;
@@ -303,6 +298,11 @@ module tb_range_walker;
       node_windows.push_back(window);
       g = random_desc(window.gpa_page, window.gpa_page + WINDOW_PAGES - 1);
       g.offset = 44'((window.hpa_page - window.gpa_page) & PPN_MASK);
+      if (chance(window_deny_percent)) begin
+        if (node_readable(g)) g.perm[rand_below(2) == 0 ? 0 : 3 + 2 * rand_below(2)] = 1'b0;
+      end else begin
+        g.perm = g.perm | 7'b010_1001;
+      end
       by_slot[slots[n1+w]] = g;
     end
     hole_gpa_page = longint'(slots[n1+3]) * SLOT_PAGES + 64'h1000;
@@ -808,6 +808,55 @@ module tb_range_walker;
     end
   endtask
 
+  // Directed: node windows whose G range denies the node read. The search
+  // stops after the G search that found the range, before the node is read.
+  task automatic test_g_denied();
+    expect_t expected;
+    longint unsigned reads[$];
+    window_deny_percent = 100;
+    for (int i = 0; i < 8; i++) begin
+      mem_clear();
+      place_reset();
+      root_s = '0;
+      guest_tables(1 + rand_below(4), 0, 0, 1'b0, 1'b0);
+      run_case("G range denies the node read", 2'd3, pick_page(vs_descs, VPN_LIMIT), expected);
+      check(expected.started && expected.outcome == OUT_NONE && fills.size() == 0,
+            "G range denies the node read: a fill or another outcome");
+      foreach (burst_log[r]) begin
+        check(burst_log[r] < (64'h20_0000 << 12), $sformatf(
+              "G range denies the node read: guest node read at %h", burst_log[r]));
+      end
+    end
+    window_deny_percent = 0;
+  endtask
+
+  // Directed: a VS+G search that finds no descriptor keeps the G range of
+  // its root node. The G table then changes (its root turns malformed), and
+  // a second search for the same page must search the G table again rather
+  // than read the root through the range the first one kept.
+  task automatic test_g_range_not_kept();
+    expect_t expected;
+    longint unsigned page;
+    longint unsigned g_node;
+    bit covered;
+    build_regime(2'd3, 1);
+    do begin
+      page = rand_range(0, VPN_LIMIT - 1);
+      covered = 0;
+      foreach (vs_descs[d]) begin
+        if (longint'(vs_descs[d].base) <= page && page <= longint'(vs_descs[d].limit)) covered = 1;
+      end
+    end while (covered);
+    run_case("first of two searches", 2'd3, page, expected);
+    check(expected.outcome == OUT_NONE && burst_log.size() >= 2,
+          "first of two searches: the root was not read through a G range");
+    g_node = longint'(root_g[49:0]) << 6;
+    set_word(g_node, 0, node_word(g_node, 0) & ~64'd1);
+    run_case("second of two searches", 2'd3, page, expected);
+    check(expected.outcome == OUT_MALFORMED, "second of two searches: the model kept the range");
+    cover_g_fresh++;
+  endtask
+
   // Directed: disabled roots
   task automatic test_disabled();
     expect_t expected;
@@ -907,7 +956,10 @@ module tb_range_walker;
     for (int i = 0; i < 4; i++) test_busy_trigger();
     for (int i = 0; i < 6; i++) test_bump(i % 2 == 1);
     test_uncovered();
+    test_g_denied();
+    for (int i = 0; i < 4; i++) test_g_range_not_kept();
     test_disabled();
+    window_deny_percent = 10;
     for (int i = 0; i < 4; i++) test_reset();
 
     // Random regimes, depths, pages and faults
@@ -938,6 +990,7 @@ module tb_range_walker;
              cover_base_vs, cover_base_g, cover_limit_vs, cover_limit_g, cover_g_reuse);
     $display("tb_range_walker: G searches %0d, wrapped offsets %0d, G ranges above 2^36 %0d",
              cover_g_search, cover_wrap, cover_g_high);
+    $display("tb_range_walker: node reads denied by the G range %0d", cover_g_denied);
 
     // Coverage of the listed cases
     for (int stage = 0; stage < 4; stage++) begin
@@ -959,6 +1012,8 @@ module tb_range_walker;
     end
     for (int i = 0; i < 3; i++) check(cover_error_beat[i] != 0, "coverage: error beat position");
     check(cover_uncovered == 2, "coverage: uncovered VS node");
+    check(cover_g_denied >= 8, $sformatf("coverage: %0d node reads denied by G", cover_g_denied));
+    check(cover_g_fresh == 4, "coverage: repeated VS+G search");
     check(cover_busy_drop != 0 && cover_bump != 0 && cover_withdraw != 0 && cover_reset != 0,
           "coverage: busy trigger, bump, withdrawn fill or reset");
     check(cover_base_vs != 0 && cover_base_g != 0 && cover_limit_vs != 0 && cover_limit_g != 0,

@@ -327,6 +327,12 @@ package tb_range_walker_pkg;
   int unsigned cover_wrap = 0;
   int unsigned cover_g_high = 0;
   int unsigned cover_low_negative = 0;
+  int unsigned cover_g_denied = 0;
+
+  // A VS node read is an implicit G-stage access and needs R, A and U
+  function automatic bit node_readable(input desc_t g);
+    return g.perm[0] && g.perm[5] && g.perm[3];
+  endfunction
 
   function automatic node_result_t model_node(input longint unsigned host_addr,
                                               input longint unsigned key, input int depth);
@@ -435,6 +441,11 @@ package tb_range_walker_pkg;
         model_g = result.desc;
       end else if (model_counts) begin
         cover_g_reuse++;
+      end
+      if (!node_readable(model_g)) begin
+        if (model_counts) cover_g_denied++;
+        result.outcome = OUT_NONE;
+        return result;
       end
       host_addr = (((page + longint'(model_g.offset)) & PPN_MASK) << 12) | (node & 64'hFC0);
       result = model_node(host_addr, key, depth);

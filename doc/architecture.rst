@@ -287,7 +287,9 @@ Range TLB and range walker
 
 A range entry contains a 36-bit base VPN, a 36-bit inclusive limit VPN, a
 44-bit PPN offset, both stages' permissions, the context index, stage and
-valid. The limit is the last page of the range, so a range that ends at the
+valid. The walker fills no range whose every access faults, so A is set at
+each stage an entry holds and U at its G stage, and those three bits are
+rebuilt from the stage on a hit instead of being stored. The limit is the last page of the range, so a range that ends at the
 top of the 48-bit space can be written. Each entry has two comparators,
 base <= X and Y <= limit. A lookup drives X = Y = page and hits when both hold
 and the context matches. A shootdown drives X with its last page and Y with

@@ -11,7 +11,8 @@ walk-cache probe one cycle back, for timing, was reviewed the same way (WP-1).
 The plan that split the range walker's wide operations over more cycles, moved
 the range TLB's shootdown compare onto the front end's key register and added
 the G-stage check of VS node reads was reviewed in the same way, and found
-TR-1 and TR-2.
+TR-1 and TR-2. The plan that stops filling ranges whose every access faults, so
+that the range TLB stores three permission bits fewer per entry, found PR-1.
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -369,3 +370,12 @@ models run under ``make model``, outside CI.
      - None needed, because the G search's hit test and the cover test are
        the same inclusive compare over 38 bits. A checker assertion holds it.
      - Range walker checker ``a_g_range_covers``, dv/unit/range_walker.
+   * - PR-1
+     - Permission review. A hit reports A and U from the lookup key's stage.
+       A V=1 lookup whose key said VS+G but which hit a VS-only entry would
+       report the G-stage A and U bits set where they must be zero.
+     - data corruption
+     - None needed, because a match requires the entry's stage to equal the
+       key's. A checker assertion holds it.
+     - Range TLB checker ``a_match_stage``, dv/unit/range_tlb (hit data
+       against the model in every stage).

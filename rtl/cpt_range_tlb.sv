@@ -48,15 +48,83 @@ module cpt_range_tlb
     output logic               rtlb_sd_inv_done
 );
 
-  localparam int unsigned PAYLOAD_W = $bits(range_entry_t) - 1;
+  // The walker fills no range whose every access faults, so A is set at each
+  // stage an entry holds and U at its G stage. Those three bits are not kept.
+  localparam pte_perm_t PERM_S1_KEPT = 7'b101_1111;
+  localparam pte_perm_t PERM_G_KEPT = 7'b101_0111;
+
+  typedef struct packed {
+    stage_e           stage;
+    logic [CTX_W-1:0] ctx;
+    logic [VPN_W-1:0] base;
+    logic [VPN_W-1:0] limit;
+    logic [PPN_W-1:0] offset;
+    logic             s1_d;
+    logic [4:0]       s1_gux_wr;
+    logic             g_d;
+    logic [2:0]       g_xwr;
+    logic             g_g;
+  } payload_t;
 
   typedef struct packed {
     logic [RANGE_IDX_W-1:0] index;
+    stage_e                 stage;
     logic [VPN_W-1:0]       page;
     logic [PPN_W-1:0]       offset;
     pte_perm_t              perm_s1;
     pte_perm_t              perm_g;
   } lookup_pick_t;
+
+  // The valid bit of a fill and the three bits above are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic payload_t keep(input range_entry_t fill);
+    payload_t payload;
+    payload.stage = fill.stage;
+    payload.ctx = fill.ctx;
+    payload.base = fill.base;
+    payload.limit = fill.limit;
+    payload.offset = fill.offset;
+    payload.s1_d = fill.perm_s1.d;
+    payload.s1_gux_wr = {fill.perm_s1.g, fill.perm_s1.u, fill.perm_s1.x, fill.perm_s1.w, fill.perm_s1.r};
+    payload.g_d = fill.perm_g.d;
+    payload.g_xwr = {fill.perm_g.x, fill.perm_g.w, fill.perm_g.r};
+    payload.g_g = fill.perm_g.g;
+    return payload;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic range_entry_t restore(input logic valid, input payload_t payload);
+    range_entry_t restored;
+    logic has_s1;
+    logic has_g;
+    has_s1 = payload.stage != STAGE_G;
+    has_g = payload.stage inside {STAGE_G, STAGE_VSG};
+    restored.valid = valid;
+    restored.stage = payload.stage;
+    restored.ctx = payload.ctx;
+    restored.base = payload.base;
+    restored.limit = payload.limit;
+    restored.offset = payload.offset;
+    restored.perm_s1 = '{
+        d: payload.s1_d,
+        a: has_s1,
+        g: payload.s1_gux_wr[4],
+        u: payload.s1_gux_wr[3],
+        x: payload.s1_gux_wr[2],
+        w: payload.s1_gux_wr[1],
+        r: payload.s1_gux_wr[0]
+    };
+    restored.perm_g = '{
+        d: payload.g_d,
+        a: has_g,
+        g: payload.g_g,
+        u: has_g,
+        x: payload.g_xwr[2],
+        w: payload.g_xwr[1],
+        r: payload.g_xwr[0]
+    };
+    return restored;
+  endfunction
 
   // Lowest set bit as a one-hot vector, by a prefix OR of log depth
   function automatic logic [RANGE_ENTRIES-1:0] lowest_one(input logic [RANGE_ENTRIES-1:0] bits);
@@ -84,7 +152,7 @@ module cpt_range_tlb
 
   for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
     logic                 payload_clk;
-    logic [PAYLOAD_W-1:0] payload_q;
+    payload_t             payload_q;
 
     cpt_clock_gate u_payload_gate (
         .clk      (clk),
@@ -93,10 +161,10 @@ module cpt_range_tlb
     );
 
     always_ff @(posedge payload_clk) begin
-      payload_q <= rwalk_rtlb_fill[PAYLOAD_W-1:0];
+      payload_q <= keep(rwalk_rtlb_fill);
     end
 
-    assign entry[i] = range_entry_t'({valid_q[i], payload_q});
+    assign entry[i] = restore(valid_q[i], payload_q);
   end
 
   // Shared comparators
@@ -157,11 +225,14 @@ module cpt_range_tlb
     lookup_pick_s1 = '0;
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
       lookup_pick_s1.offset  = lookup_pick_s1.offset | (entry[i].offset & {PPN_W{lookup_select_s1[i]}});
-      lookup_pick_s1.perm_s1 = lookup_pick_s1.perm_s1 | (entry[i].perm_s1 & {7{lookup_select_s1[i]}});
-      lookup_pick_s1.perm_g = lookup_pick_s1.perm_g | (entry[i].perm_g & {7{lookup_select_s1[i]}});
+      lookup_pick_s1.perm_s1 = lookup_pick_s1.perm_s1 |
+          (entry[i].perm_s1 & PERM_S1_KEPT & {7{lookup_select_s1[i]}});
+      lookup_pick_s1.perm_g = lookup_pick_s1.perm_g |
+          (entry[i].perm_g & PERM_G_KEPT & {7{lookup_select_s1[i]}});
     end
     lookup_pick_s1.index = encode(lookup_select_s1);
     lookup_pick_s1.page  = lookup_tlb_key_s1.page[VPN_W-1:0];
+    lookup_pick_s1.stage = lookup_tlb_key_s1.stage;
   end
 
   // Stage 2 offset add
@@ -194,6 +265,9 @@ module cpt_range_tlb
     rtlb_lookup_hit_data_s2.size = SIZE_4K;
     rtlb_lookup_hit_data_s2.perm_s1 = lookup_pick_s2_q.perm_s1;
     rtlb_lookup_hit_data_s2.perm_g = lookup_pick_s2_q.perm_g;
+    rtlb_lookup_hit_data_s2.perm_s1.a = lookup_pick_s2_q.stage != STAGE_G;
+    rtlb_lookup_hit_data_s2.perm_g.a = lookup_pick_s2_q.stage inside {STAGE_G, STAGE_VSG};
+    rtlb_lookup_hit_data_s2.perm_g.u = lookup_pick_s2_q.stage inside {STAGE_G, STAGE_VSG};
   end
 
   // Fill placement, an invalid entry first. Fill ready comes from a reset flop,

@@ -187,6 +187,7 @@ module cpt_range_walker
   logic g_search_start;
   logic fill_ctx_valid;
   logic fill_virtual;
+  logic fill_faults;
 
   // Start
   always_comb begin
@@ -435,7 +436,7 @@ module cpt_range_walker
       RWALK_BOUNDS_HIGH: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
       RWALK_CLIP: state_d = stale ? RWALK_IDLE : RWALK_FILL;
       RWALK_FILL: begin
-        if (stale || !fill_ctx_valid || rtlb_rwalk_fill_ready) state_d = RWALK_IDLE;
+        if (stale || !fill_ctx_valid || fill_faults || rtlb_rwalk_fill_ready) state_d = RWALK_IDLE;
       end
       default: state_d = RWALK_IDLE;
     endcase
@@ -662,10 +663,22 @@ module cpt_range_walker
     end
   end
 
-  // Fill
+  // Fill. A range whose every access faults is not filled: A clear at either
+  // stage, or U clear at the G stage, where every access counts as a user one.
+  // The page walk of each access then reports the fault.
   assign fill_virtual = stage_q != STAGE_S;
   assign fill_ctx_valid = ctx_cur_valid[fill_virtual];
-  assign rwalk_rtlb_fill_valid = state_q == RWALK_FILL && fill_ctx_valid && !stale;
+
+  always_comb begin
+    case (stage_q)
+      STAGE_G: fill_faults = !result_attr_q.perm.a || !result_attr_q.perm.u;
+      STAGE_VSG:
+      fill_faults = !result_attr_q.perm.a || !grange_attr_q.perm.a || !grange_attr_q.perm.u;
+      default: fill_faults = !result_attr_q.perm.a;
+    endcase
+  end
+
+  assign rwalk_rtlb_fill_valid = state_q == RWALK_FILL && fill_ctx_valid && !fill_faults && !stale;
 
   always_comb begin
     rwalk_rtlb_fill.valid = 1'b1;

@@ -13,8 +13,12 @@ module cpt_range_tlb_checker
     input logic lookup_tlb_valid_s1,
     input logic rtlb_lookup_hit_s2,
 
-    input logic rwalk_rtlb_fill_valid,
-    input logic rtlb_rwalk_fill_ready,
+    input logic         rwalk_rtlb_fill_valid,
+    input logic         rtlb_rwalk_fill_ready,
+    // Only the stage and permissions of a fill are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input range_entry_t rwalk_rtlb_fill,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic             ctx_evict_valid,
     input logic [CTX_W-1:0] ctx_evict_idx,
@@ -26,7 +30,12 @@ module cpt_range_tlb_checker
     input range_entry_t [RANGE_ENTRIES-1:0] entry,
     input logic         [RANGE_ENTRIES-1:0] fill_set,
     input logic         [  RANGE_IDX_W-1:0] fill_victim,
-    input logic         [RANGE_ENTRIES-1:0] sd_hit
+    input logic         [RANGE_ENTRIES-1:0] sd_hit,
+    // Only the key's stage is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lookup_key_t                      lookup_tlb_key_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [RANGE_ENTRIES-1:0] lookup_match_s1
 );
 
   // Fill handshake
@@ -44,6 +53,15 @@ module cpt_range_tlb_checker
   a_fill_open_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && !sd_rtlb_inv_valid |-> rtlb_rwalk_fill_ready);
+
+  // The walker fills no range whose every access faults, so A is set at each
+  // stage and U at the G stage, and these bits are not stored
+  a_fill_accessible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rwalk_rtlb_fill_valid |->
+      (rwalk_rtlb_fill.stage == STAGE_G || rwalk_rtlb_fill.perm_s1.a) &&
+      (rwalk_rtlb_fill.stage inside {STAGE_S, STAGE_VS} ||
+       rwalk_rtlb_fill.perm_g.a && rwalk_rtlb_fill.perm_g.u));
 
   a_fill_one_entry :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set));
@@ -75,6 +93,11 @@ module cpt_range_tlb_checker
   ));
 
   for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
+    // A hit reports A and U from the key's stage, which must be the entry's
+    a_match_stage :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lookup_match_s1[i] |-> entry[i].stage == lookup_tlb_key_s1.stage);
+
     a_base_not_above_limit :
     assert property (@(posedge clk) disable iff (!rst_n)
         valid_q[i] |-> entry[i].base <= entry[i].limit);

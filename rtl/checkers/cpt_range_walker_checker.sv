@@ -108,6 +108,15 @@ module cpt_range_walker_checker
   assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |-> rwalk_rtlb_fill.valid && rwalk_rtlb_fill.base <= rwalk_rtlb_fill.limit);
 
+  // No fill whose every access faults, which is what lets the range TLB drop
+  // these bits
+  a_fill_accessible :
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+    rwalk_rtlb_fill_valid |->
+      (rwalk_rtlb_fill.stage == STAGE_G || rwalk_rtlb_fill.perm_s1.a) &&
+      (rwalk_rtlb_fill.stage inside {STAGE_S, STAGE_VS} ||
+       rwalk_rtlb_fill.perm_g.a && rwalk_rtlb_fill.perm_g.u));
+
   // A fill is withdrawn only because its search went stale
   a_fill_stable :
   assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)

@@ -340,8 +340,10 @@ module tb_range_tlb;
     entry.base = base;
     entry.limit = limit;
     entry.offset = offset;
-    entry.perm_s1 = perm_s1;
-    entry.perm_g = perm_g;
+    // As the walker fills them: one stage's bits only, and A set at each
+    // stage held, U at the G stage
+    entry.perm_s1 = (stage == STAGE_G) ? '0 : perm_s1 | 7'b010_0000;
+    entry.perm_g = (stage inside {STAGE_S, STAGE_VS}) ? '0 : perm_g | 7'b010_1000;
     return entry;
   endfunction
 

@@ -944,8 +944,10 @@ module tb_range_walker;
 
     test_depths();
     ctx_invalid_percent = 0;
+    access_percent = 100;
     test_top_limit();
     test_bottom_limit();
+    access_percent = 85;
     ctx_invalid_percent = 10;
     for (int stage = 0; stage < 4; stage++) begin
       foreach (kinds[k]) malformed_case(kinds[k], 2'(stage));
@@ -990,7 +992,8 @@ module tb_range_walker;
              cover_base_vs, cover_base_g, cover_limit_vs, cover_limit_g, cover_g_reuse);
     $display("tb_range_walker: G searches %0d, wrapped offsets %0d, G ranges above 2^36 %0d",
              cover_g_search, cover_wrap, cover_g_high);
-    $display("tb_range_walker: node reads denied by the G range %0d", cover_g_denied);
+    $display("tb_range_walker: node reads denied by the G range %0d, no-access ranges %0d",
+             cover_g_denied, cover_no_access);
 
     // Coverage of the listed cases
     for (int stage = 0; stage < 4; stage++) begin
@@ -1014,6 +1017,7 @@ module tb_range_walker;
     check(cover_uncovered == 2, "coverage: uncovered VS node");
     check(cover_g_denied >= 8, $sformatf("coverage: %0d node reads denied by G", cover_g_denied));
     check(cover_g_fresh == 4, "coverage: repeated VS+G search");
+    check(cover_no_access >= 10, "coverage: ranges whose every access faults");
     check(cover_busy_drop != 0 && cover_bump != 0 && cover_withdraw != 0 && cover_reset != 0,
           "coverage: busy trigger, bump, withdrawn fill or reset");
     check(cover_base_vs != 0 && cover_base_g != 0 && cover_limit_vs != 0 && cover_limit_g != 0,

@@ -73,12 +73,16 @@ package tb_range_walker_pkg;
     return {1'b0, desc.perm, 12'd0, desc.offset};
   endfunction
 
+  int unsigned access_percent = 85;
+
   function automatic desc_t random_desc(input longint unsigned base, input longint unsigned limit);
     desc_t desc;
     desc.base   = 38'(base);
     desc.limit  = 38'(limit);
     desc.offset = 44'(rand64());
     desc.perm   = 7'(rand64());
+    // Mostly ranges that can be accessed, A and U set
+    if (chance(access_percent)) desc.perm = desc.perm | 7'b010_1000;
     return desc;
   endfunction
 
@@ -328,6 +332,7 @@ package tb_range_walker_pkg;
   int unsigned cover_g_high = 0;
   int unsigned cover_low_negative = 0;
   int unsigned cover_g_denied = 0;
+  int unsigned cover_no_access = 0;
 
   // A VS node read is an implicit G-stage access and needs R, A and U
   function automatic bit node_readable(input desc_t g);
@@ -530,6 +535,16 @@ package tb_range_walker_pkg;
       end
       expected.offset = 44'(first.desc.offset + second.desc.offset);
       expected.perm_g = second.desc.perm;
+    end
+    // A range whose every access faults is not filled: A clear, or U clear
+    // at the G stage
+    if (stage != 2'd2 && !expected.perm_s1[5]) begin
+      if (model_counts) cover_no_access++;
+      return expected;
+    end
+    if (stage[1] && !(expected.perm_g[5] && expected.perm_g[3])) begin
+      if (model_counts) cover_no_access++;
+      return expected;
     end
     expected.fill = ctx_valid;
     return expected;

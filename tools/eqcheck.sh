@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# eqcheck of a netlist against the RTL, with the synthesis hints
+# Arguments: top, RTL file list, netlist, hints folder, work folder.
+# Exit 0 only on a proof of equivalence.
+set -euo pipefail
+
+if [ $# -ne 5 ]; then
+  echo "usage: eqcheck.sh TOP FILE_LIST NETLIST HINTS_DIR WORK_DIR" >&2
+  exit 5
+fi
+top=$1
+file_list=$2
+netlist=$3
+hints=$4
+work=$5
+tools_dir=$(cd "$(dirname "$0")" && pwd)
+
+for path in "$file_list" "$netlist" "$hints/hints.lec"; do
+  if [ ! -f "$path" ]; then
+    echo "eqcheck.sh: missing $path" >&2
+    exit 5
+  fi
+done
+if [ -z "${FLOW_HOME:-}" ]; then
+  echo "eqcheck.sh: FLOW_HOME is not set, so the ASAP7 libraries cannot be found" >&2
+  exit 5
+fi
+
+# Inputs lie one folder below the real work folder, which eqcheck requires
+rm -rf "$work"
+mkdir -p "$work"/ref "$work"/net "$work"/lib
+work=$(realpath "$work")
+cp "$netlist" "$work"/net/netlist.v
+cp -r "$hints" "$work"/hints
+
+# Functions are the same at every corner, so the slow-corner RVT libraries
+# of synthesis serve, and the macro is compared at its pins
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=(
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  fakeram_256x128.lib
+)
+lib_args=()
+lib_names=()
+for name in "${libs[@]}"; do
+  plain=${name%.gz}
+  if [ "$plain" != "$name" ]; then
+    zcat "$lib_dir/$name" >"$work/lib/$plain"
+  else
+    cp "$lib_dir/$name" "$work/lib/$plain"
+  fi
+  lib_args+=(--lib "$work/lib/$plain")
+  lib_names+=("'lib/$plain'")
+done
+
+# Reference from the RTL as synthesis reads it
+mapfile -t sources < <(sed -e 's|//.*||' -e 's|#.*||' -e 's/[[:space:]]*$//' "$file_list" | grep -v '^$')
+gatesyn ref --top "$top" -D CPT_ASAP7 "${lib_args[@]}" \
+  --findings "$work"/ref/findings.txt -o "$work"/ref/ref.v "${sources[@]}" >"$work"/ref.log 2>&1
+
+joined=$(IFS=,; echo "${lib_names[*]}")
+sed -e "s/@TOP@/$top/g" -e "s|@LIBS@|${joined//,/, }|" "$tools_dir"/eqcheck.job >"$work"/job.yaml
+
+cd "$work"
+set +e
+eqcheck --config job.yaml >eqcheck.log 2>&1
+status=$?
+set -e
+tail -n 5 eqcheck.log
+exit $status

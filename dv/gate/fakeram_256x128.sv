@@ -1,0 +1,28 @@
+// Simulation model of the ASAP7 fakeram_256x128 macro
+
+module fakeram_256x128 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  7:0] addr_in,
+    input  logic [127:0] wd_in,
+    output logic [127:0] rd_out
+);
+
+  logic [127:0] mem_q[256];
+
+  // The macro drives its output in every enabled cycle. What it shows after a
+  // write is not specified, so we give X there, which catches any logic that
+  // reads it.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem_q[addr_in];
+      end
+    end
+  end
+
+endmodule

@@ -43,11 +43,14 @@ module cpt_lookup
     input  walk_result_t                 walker_lookup_ans,
 
     input  logic                 sd_lookup_hold,
+    input  logic                 sd_lookup_key_load,
+    input  logic [     PN_W-1:0] sd_lookup_key_page,
     output logic                 lookup_sd_idle,
     output logic [NUM_SLOTS-1:0] lookup_sd_resp_pending
 );
 
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
+  localparam int unsigned ADDR_HIGH_W = PPN_W - VPN_W;
 
   typedef enum logic [2:0] {
     SLOT_FREE = 3'd0,
@@ -68,16 +71,16 @@ module cpt_lookup
     logic    vmxr;
   } slot_check_t;
 
-  // Request fields kept while the slot is busy. addr is VA[55:12], enough for
-  // the walker page, the bare identity PPN and a lookup-time GPA.
+  // A miss waiting for its walk. page is the walker page: the VPN, or the GPA
+  // page for XLATE_G.
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    xlate_e           xlate;
-    logic [PPN_W-1:0] addr;
-    slot_check_t      check;
-  } slot_req_t;
+    xlate_e          xlate;
+    logic [PN_W-1:0] page;
+    slot_check_t     check;
+  } slot_miss_t;
 
-  // Finished answer of a slot. ppn holds the GPA page on a guest-page fault.
+  // Finished answer. ppn holds the GPA page on a guest-page fault, and the
+  // other fields of a fault are cleared only at the port.
   typedef struct packed {
     result_e          result;
     logic [PPN_W-1:0] ppn;
@@ -86,6 +89,10 @@ module cpt_lookup
     pte_perm_t        perm_g;
     logic             implicit_access;
   } slot_resp_t;
+
+  // A slot holds either its miss or its answer, never both
+  localparam int unsigned PAYLOAD_W = $bits(slot_resp_t);
+  typedef logic [PAYLOAD_W-1:0] slot_payload_t;
 
   function automatic l1_req_t permission_request(input slot_check_t fields);
     l1_req_t request;
@@ -104,36 +111,16 @@ module cpt_lookup
     response = '0;
     response.tag = tag;
     response.result = answer.result;
-    response.implicit_access = answer.implicit_access;
     if (answer.result == RESULT_GUEST_PAGE_FAULT) begin
       response.gpa_page = answer.ppn[PN_W-1:0];
-    end else begin
+      response.implicit_access = answer.implicit_access;
+    end else if (answer.result == RESULT_OK) begin
       response.ppn = answer.ppn;
       response.size = answer.size;
       response.perm_s1 = answer.perm_s1;
       response.perm_g = answer.perm_g;
     end
     return response;
-  endfunction
-
-  function automatic slot_resp_t walk_response(input walk_result_t walk, input xlate_e xlate,
-                                               input slot_check_t check);
-    slot_resp_t answer;
-    l1_req_t request;
-    request = permission_request(check);
-    answer = '0;
-    answer.result =
-        check_result(xlate, walk.fault_early, walk.fault_late, walk.perm_s1, walk.perm_g, request);
-    if (answer.result == RESULT_OK) begin
-      answer.ppn = walk.ppn;
-      answer.size = walk.size;
-      answer.perm_s1 = walk.perm_s1;
-      answer.perm_g = walk.perm_g;
-    end else if (answer.result == RESULT_GUEST_PAGE_FAULT) begin
-      answer.ppn = PPN_W'(walk.gpa_page);
-      answer.implicit_access = walk.implicit_access;
-    end
-    return answer;
   endfunction
 
   // Oldest candidate: no other candidate is older
@@ -161,6 +148,7 @@ module cpt_lookup
   slot_state_e [NUM_SLOTS-1:0] slot_state_q;
   slot_state_e [NUM_SLOTS-1:0] slot_state_d;
   logic [NUM_SLOTS-1:0][PORT_W-1:0] slot_port_q;
+  logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older_q;
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_miss;
@@ -168,13 +156,13 @@ module cpt_lookup
   logic [NUM_SLOTS-1:0] slot_alloc;
   logic [NUM_SLOTS-1:0] slot_to_walker;
   logic [NUM_SLOTS-1:0] slot_answered;
-  logic [NUM_SLOTS-1:0] slot_resp_write;
+  logic [NUM_SLOTS-1:0] slot_write;
   logic [NUM_SLOTS-1:0] slot_alloc_pick;
 
-  // Slot payload banks
-  slot_req_t [NUM_SLOTS-1:0] slot_req_q;
-  slot_resp_t [NUM_SLOTS-1:0] slot_resp_q;
-  slot_resp_t [NUM_SLOTS-1:0] slot_resp_d;
+  // Slot payloads
+  slot_payload_t [NUM_SLOTS-1:0] slot_payload_q;
+  slot_payload_t [NUM_SLOTS-1:0] slot_payload_d;
+  slot_miss_t [NUM_SLOTS-1:0] slot_miss_q;
 
   // Context
   snapshot_t ctx_read;
@@ -200,7 +188,7 @@ module cpt_lookup
   lookup_key_t key_s0;
   logic early_s0;
   result_e early_result_s0;
-  slot_req_t slot_req_s0;
+  slot_check_t check_s0;
   logic sv48_s;
   logic sv48_vs;
   logic sv48_g;
@@ -213,6 +201,9 @@ module cpt_lookup
   logic [PORT_W-1:0] port_s1_q;
   result_e early_result_s1_q;
   lookup_key_t key_s1_q;
+  xlate_e xlate_s1_q;
+  slot_check_t check_s1_q;
+  logic [ADDR_HIGH_W-1:0] addr_high_s1_q;
 
   // Stage 2
   logic valid_s2_q;
@@ -220,15 +211,26 @@ module cpt_lookup
   logic [SLOT_W-1:0] slot_s2_q;
   logic [PORT_W-1:0] port_s2_q;
   result_e early_result_s2_q;
-  xlate_e xlate_s2;
+  xlate_e xlate_s2_q;
+  slot_check_t check_s2_q;
+  logic [PN_W-1:0] page_s2_q;
+  logic [ADDR_HIGH_W-1:0] addr_high_s2_q;
   logic [PPN_W-1:0] addr_s2;
-  l1_req_t check_s2;
   hit_t hit_data_s2;
   logic hit_s2;
   result_e hit_result_s2;
   logic miss_s2;
   logic answer_s2;
   slot_resp_t answer_data_s2;
+  slot_miss_t miss_data_s2;
+  slot_payload_t payload_s2;
+
+  // Walk answer, registered on arrival
+  logic walk_answer_valid_q;
+  logic [NUM_SLOTS-1:0] walk_answer_slots_q;
+  walk_result_t walk_answer_q;
+  slot_resp_t walk_answer_ok;
+  slot_resp_t walk_answer_gpa;
 
   // Response registers
   logic [NUM_PORTS-1:0] resp_valid_q;
@@ -245,24 +247,24 @@ module cpt_lookup
   // Walker hand-off
   logic [NUM_SLOTS-1:0] walker_oldest;
   logic [SLOT_W-1:0] walker_slot;
-  xlate_e walker_xlate;
-  logic [PN_W-1:0] walker_addr;
 
-  // Slot classes
+  // Slot classes. A slot named by the registered walk answer already holds a
+  // response as far as a shootdown is concerned.
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       slot_free[i] = slot_state_q[i] == SLOT_FREE;
       slot_miss[i] = slot_state_q[i] == SLOT_MISS;
       slot_waiting[i] = slot_state_q[i] == SLOT_RESP;
-      lookup_sd_resp_pending[i] = slot_state_q[i] inside {SLOT_RESP, SLOT_SEND};
+      lookup_sd_resp_pending[i] = slot_state_q[i] inside {SLOT_RESP, SLOT_SEND} ||
+          (walk_answer_valid_q && walk_answer_slots_q[i]);
     end
   end
-
-  assign ctx_read = context_snapshot(ctx_in);
 
   // Context snapshot. We keep only whether ctx differed from the snapshot in the
   // previous cycle. A load writes the snapshot from ctx in the load cycle itself,
   // so it also clears the flag, whatever ctx did in that cycle.
+  assign ctx_read = context_snapshot(ctx_in);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_changed_q <= 1'b0;
@@ -378,6 +380,8 @@ module cpt_lookup
   assign canonical_s0 = (&request_s0.va_page[VA_PAGE_W-1:VPN_W-1]) ||
       !(|request_s0.va_page[VA_PAGE_W-1:VPN_W-1]);
 
+  // The key page is also the walker page, and with the address bits above the
+  // VPN it gives the bare identity PPN and the GPA page of a lookup-time fault.
   always_comb begin
     key_s0 = '0;
     key_s0.page = PN_W'(request_s0.va_page[VPN_W-1:0]);
@@ -412,15 +416,12 @@ module cpt_lookup
   end
 
   always_comb begin
-    slot_req_s0.tag = request_s0.tag;
-    slot_req_s0.xlate = xlate_s0;
-    slot_req_s0.addr = request_s0.va_page[PPN_W-1:0];
-    slot_req_s0.check.access = request_s0.access;
-    slot_req_s0.check.priv = request_s0.priv;
-    slot_req_s0.check.virt = request_s0.virt;
-    slot_req_s0.check.sum = request_s0.sum;
-    slot_req_s0.check.mxr = request_s0.mxr;
-    slot_req_s0.check.vmxr = request_s0.vmxr;
+    check_s0.access = request_s0.access;
+    check_s0.priv = request_s0.priv;
+    check_s0.virt = request_s0.virt;
+    check_s0.sum = request_s0.sum;
+    check_s0.mxr = request_s0.mxr;
+    check_s0.vmxr = request_s0.vmxr;
   end
 
   // Stage 1
@@ -428,22 +429,26 @@ module cpt_lookup
     if (!rst_n) begin
       valid_s1_q <= 1'b0;
       tlb_valid_s1_q <= 1'b0;
-      slot_s1_q <= '0;
-      port_s1_q <= '0;
-      early_result_s1_q <= RESULT_OK;
     end else begin
       valid_s1_q <= accept_s0;
       tlb_valid_s1_q <= accept_s0 && !early_s0;
-      slot_s1_q <= slot_s0;
-      port_s1_q <= port_s0;
-      early_result_s1_q <= early_result_s0;
     end
   end
 
   // The key drives the SRAM address and the flop-array compares, so it comes
-  // straight from flops.
+  // straight from flops. While the front end is held, the shootdown passes its
+  // span through the key page, so that the range TLB compares only the key.
   always_ff @(posedge clk) begin
+    slot_s1_q <= slot_s0;
+    port_s1_q <= port_s0;
+    early_result_s1_q <= early_result_s0;
     key_s1_q <= key_s0;
+    if (sd_lookup_key_load) begin
+      key_s1_q.page <= sd_lookup_key_page;
+    end
+    xlate_s1_q <= xlate_s0;
+    check_s1_q <= check_s0;
+    addr_high_s1_q <= request_s0.va_page[PPN_W-1:VPN_W];
   end
 
   assign lookup_tlb_valid_s1 = tlb_valid_s1_q;
@@ -454,22 +459,24 @@ module cpt_lookup
     if (!rst_n) begin
       valid_s2_q <= 1'b0;
       tlb_valid_s2_q <= 1'b0;
-      slot_s2_q <= '0;
-      port_s2_q <= '0;
-      early_result_s2_q <= RESULT_OK;
     end else begin
       valid_s2_q <= valid_s1_q;
       tlb_valid_s2_q <= tlb_valid_s1_q;
-      slot_s2_q <= slot_s1_q;
-      port_s2_q <= port_s1_q;
-      early_result_s2_q <= early_result_s1_q;
     end
   end
 
-  assign xlate_s2 = slot_req_q[slot_s2_q].xlate;
-  assign addr_s2  = slot_req_q[slot_s2_q].addr;
-  assign check_s2 = permission_request(slot_req_q[slot_s2_q].check);
-  assign hit_s2   = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
+  always_ff @(posedge clk) begin
+    slot_s2_q <= slot_s1_q;
+    port_s2_q <= port_s1_q;
+    early_result_s2_q <= early_result_s1_q;
+    xlate_s2_q <= xlate_s1_q;
+    check_s2_q <= check_s1_q;
+    page_s2_q <= key_s1_q.page;
+    addr_high_s2_q <= addr_high_s1_q;
+  end
+
+  assign addr_s2 = {addr_high_s2_q, page_s2_q[VPN_W-1:0]};
+  assign hit_s2  = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
 
   // Range hits first, reported as 4 KiB
   always_comb begin
@@ -482,32 +489,37 @@ module cpt_lookup
   end
 
   assign hit_result_s2 = check_result(
-      xlate_s2, RESULT_OK, RESULT_OK, hit_data_s2.perm_s1, hit_data_s2.perm_g, check_s2
+      xlate_s2_q,
+      RESULT_OK,
+      RESULT_OK,
+      hit_data_s2.perm_s1,
+      hit_data_s2.perm_g,
+      permission_request(check_s2_q)
   );
 
   // A G-stage denial on a hit needs the GPA, which only the walker has
   assign miss_s2 = tlb_valid_s2_q && (!hit_s2 || hit_result_s2 == RESULT_GUEST_PAGE_FAULT);
   assign answer_s2 = valid_s2_q && !miss_s2;
 
+  // A bare answer and a lookup-time guest-page fault both take the address
   always_comb begin
     answer_data_s2 = '0;
     if (tlb_valid_s2_q) begin
       answer_data_s2.result = hit_result_s2;
-      if (hit_result_s2 == RESULT_OK) begin
-        answer_data_s2.ppn = hit_data_s2.ppn;
-        answer_data_s2.size = hit_data_s2.size;
-        answer_data_s2.perm_s1 = hit_data_s2.perm_s1;
-        answer_data_s2.perm_g = hit_data_s2.perm_g;
-      end
+      answer_data_s2.ppn = hit_data_s2.ppn;
+      answer_data_s2.size = hit_data_s2.size;
+      answer_data_s2.perm_s1 = hit_data_s2.perm_s1;
+      answer_data_s2.perm_g = hit_data_s2.perm_g;
     end else begin
       answer_data_s2.result = early_result_s2_q;
-      if (early_result_s2_q == RESULT_OK) begin
-        answer_data_s2.ppn = addr_s2;
-      end else if (early_result_s2_q == RESULT_GUEST_PAGE_FAULT) begin
-        answer_data_s2.ppn = PPN_W'(addr_s2[PN_W-1:0]);
-      end
+      answer_data_s2.ppn = addr_s2;
     end
   end
+
+  assign miss_data_s2.xlate = xlate_s2_q;
+  assign miss_data_s2.page = page_s2_q;
+  assign miss_data_s2.check = check_s2_q;
+  assign payload_s2 = miss_s2 ? PAYLOAD_W'(miss_data_s2) : slot_payload_t'(answer_data_s2);
 
   // Response ports. A port's register names the slot whose answer it shows, and
   // the answer itself stays in the slot. The pipeline goes first, then the
@@ -531,18 +543,22 @@ module cpt_lookup
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         resp_valid_q[p] <= 1'b0;
-        resp_slot_q[p]  <= '0;
       end else begin
         resp_valid_q[p] <= resp_load_pipe[p] || resp_load_slot[p] || !resp_free[p];
-        if (resp_load_pipe[p]) begin
-          resp_slot_q[p] <= slot_s2_q;
-        end else if (resp_load_slot[p]) begin
-          resp_slot_q[p] <= resp_oldest_slot[p];
-        end
       end
     end
 
-    assign l1_resp[p] = port_response(slot_req_q[resp_slot_q[p]].tag, slot_resp_q[resp_slot_q[p]]);
+    always_ff @(posedge clk) begin
+      if (resp_load_pipe[p]) begin
+        resp_slot_q[p] <= slot_s2_q;
+      end else if (resp_load_slot[p]) begin
+        resp_slot_q[p] <= resp_oldest_slot[p];
+      end
+    end
+
+    assign l1_resp[p] = port_response(
+        slot_tag_q[resp_slot_q[p]], slot_resp_t'(slot_payload_q[resp_slot_q[p]])
+    );
   end
 
   assign l1_resp_valid = resp_valid_q;
@@ -551,31 +567,62 @@ module cpt_lookup
   // the offered slot stays the oldest until the walker takes it.
   assign walker_oldest = oldest_slot(slot_miss, slot_older_q);
   assign walker_slot = slot_index(walker_oldest);
-  assign walker_xlate = slot_req_q[walker_slot].xlate;
-  assign walker_addr = slot_req_q[walker_slot].addr[PN_W-1:0];
   assign lookup_walker_req_valid = |slot_miss;
 
   always_comb begin
-    lookup_walker_req = '0;
     lookup_walker_req.slot = walker_slot;
-    lookup_walker_req.xlate = walker_xlate;
-    if (walker_xlate == XLATE_G) begin
-      lookup_walker_req.page = walker_addr;
-    end else begin
-      lookup_walker_req.page = PN_W'(walker_addr[VPN_W-1:0]);
-    end
+    lookup_walker_req.xlate = slot_miss_q[walker_slot].xlate;
+    lookup_walker_req.page = slot_miss_q[walker_slot].page;
   end
 
   assign slot_to_walker = (lookup_walker_req_valid && walker_lookup_req_ready) ? walker_oldest : '0;
-  assign slot_answered = walker_lookup_ans_valid ? walker_lookup_ans_slots : '0;
+
+  // Walk answer. The walker's answer comes straight from its step datapath, so
+  // we register it before the eight slot checks. The translation is decoded
+  // once, in two forms, and each attached slot only picks one by its own
+  // permission check.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_answer_valid_q <= 1'b0;
+    end else begin
+      walk_answer_valid_q <= walker_lookup_ans_valid;
+    end
+  end
+
+  logic walk_answer_clk;
+
+  cpt_clock_gate u_walk_answer_gate (
+      .clk      (clk),
+      .enable   (walker_lookup_ans_valid),
+      .gated_clk(walk_answer_clk)
+  );
+
+  always_ff @(posedge walk_answer_clk) begin
+    walk_answer_slots_q <= walker_lookup_ans_slots;
+    walk_answer_q <= walker_lookup_ans;
+  end
+
+  assign slot_answered = walk_answer_valid_q ? walk_answer_slots_q : '0;
+
+  always_comb begin
+    walk_answer_ok = '0;
+    walk_answer_ok.ppn = walk_answer_q.ppn;
+    walk_answer_ok.size = walk_answer_q.size;
+    walk_answer_ok.perm_s1 = walk_answer_q.perm_s1;
+    walk_answer_ok.perm_g = walk_answer_q.perm_g;
+    walk_answer_ok.implicit_access = walk_answer_q.implicit_access;
+    walk_answer_gpa = walk_answer_ok;
+    walk_answer_gpa.ppn = PPN_W'(walk_answer_q.gpa_page);
+  end
 
   // Slot state
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       logic at_s2;
+      result_e result;
       at_s2 = valid_s2_q && slot_s2_q == SLOT_W'(i);
       slot_state_d[i] = slot_state_q[i];
-      slot_resp_write[i] = 1'b0;
+      slot_write[i] = 1'b0;
       unique case (slot_state_q[i])
         SLOT_FREE: begin
           if (slot_alloc[i]) begin
@@ -583,11 +630,13 @@ module cpt_lookup
           end
         end
         SLOT_PIPE: begin
-          if (at_s2 && miss_s2) begin
-            slot_state_d[i] = SLOT_MISS;
-          end else if (at_s2) begin
-            slot_state_d[i] = resp_load_pipe[slot_port_q[i]] ? SLOT_SEND : SLOT_RESP;
-            slot_resp_write[i] = 1'b1;
+          if (at_s2) begin
+            slot_write[i] = 1'b1;
+            if (miss_s2) begin
+              slot_state_d[i] = SLOT_MISS;
+            end else begin
+              slot_state_d[i] = resp_load_pipe[slot_port_q[i]] ? SLOT_SEND : SLOT_RESP;
+            end
           end
         end
         SLOT_MISS: begin
@@ -598,7 +647,7 @@ module cpt_lookup
         SLOT_WALK: begin
           if (slot_answered[i]) begin
             slot_state_d[i] = SLOT_RESP;
-            slot_resp_write[i] = 1'b1;
+            slot_write[i] = 1'b1;
           end
         end
         SLOT_RESP: begin
@@ -615,8 +664,25 @@ module cpt_lookup
           slot_state_d[i] = SLOT_FREE;
         end
       endcase
-      slot_resp_d[i] = slot_state_q[i] == SLOT_WALK ? walk_response(
-          walker_lookup_ans, slot_req_q[i].xlate, slot_req_q[i].check) : answer_data_s2;
+
+      // Own permission check of a walking slot, DR-3
+      result = check_result(
+          slot_miss_q[i].xlate,
+          walk_answer_q.fault_early,
+          walk_answer_q.fault_late,
+          walk_answer_q.perm_s1,
+          walk_answer_q.perm_g,
+          permission_request(slot_miss_q[i].check)
+      );
+      if (slot_state_q[i] != SLOT_WALK) begin
+        slot_payload_d[i] = payload_s2;
+      end else if (result == RESULT_GUEST_PAGE_FAULT) begin
+        slot_payload_d[i] = slot_payload_t'(walk_answer_gpa);
+        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = result;
+      end else begin
+        slot_payload_d[i] = slot_payload_t'(walk_answer_ok);
+        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = result;
+      end
     end
   end
 
@@ -624,13 +690,11 @@ module cpt_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state_q <= {NUM_SLOTS{SLOT_FREE}};
-      slot_port_q  <= '0;
       slot_older_q <= '0;
     end else begin
       slot_state_q <= slot_state_d;
       for (int i = 0; i < NUM_SLOTS; i++) begin
         if (slot_alloc[i]) begin
-          slot_port_q[i]  <= port_s0;
           slot_older_q[i] <= ~slot_free;
         end else if (accept_s0) begin
           slot_older_q[i][slot_s0] <= 1'b0;
@@ -639,36 +703,32 @@ module cpt_lookup
     end
   end
 
+  // Port and tag are read only while the slot is busy
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (slot_alloc[i]) begin
+        slot_port_q[i] <= port_s0;
+        slot_tag_q[i]  <= request_s0.tag;
+      end
+    end
+  end
+
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
-    logic req_clk;
-    logic resp_clk;
+    logic payload_clk;
+    slot_payload_t payload_q;
 
-    cpt_clock_gate u_req_gate (
+    cpt_clock_gate u_payload_gate (
         .clk      (clk),
-        .enable   (slot_alloc[i]),
-        .gated_clk(req_clk)
+        .enable   (slot_write[i]),
+        .gated_clk(payload_clk)
     );
 
-    slot_req_t  request_q;
-    slot_resp_t answer_q;
-
-    always_ff @(posedge req_clk) begin
-      request_q <= slot_req_s0;
+    always_ff @(posedge payload_clk) begin
+      payload_q <= slot_payload_d[i];
     end
 
-    assign slot_req_q[i] = request_q;
-
-    cpt_clock_gate u_resp_gate (
-        .clk      (clk),
-        .enable   (slot_resp_write[i]),
-        .gated_clk(resp_clk)
-    );
-
-    always_ff @(posedge resp_clk) begin
-      answer_q <= slot_resp_d[i];
-    end
-
-    assign slot_resp_q[i] = answer_q;
+    assign slot_payload_q[i] = payload_q;
+    assign slot_miss_q[i] = slot_miss_t'(payload_q[$bits(slot_miss_t)-1:0]);
   end
 
   // Shootdown status

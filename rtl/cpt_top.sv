@@ -229,6 +229,8 @@ module cpt_top
       .walker_lookup_ans_slots(walker_lookup_ans_slots),
       .walker_lookup_ans      (walker_lookup_ans),
       .sd_lookup_hold         (sd_lookup_hold),
+      .sd_lookup_key_load     (1'b0),
+      .sd_lookup_key_page     ('0),
       .lookup_sd_idle         (lookup_sd_idle),
       .lookup_sd_resp_pending (lookup_sd_resp_pending)
   );

@@ -36,12 +36,15 @@ module cpt_lookup_checker
     input walk_req_t                 lookup_walker_req,
     input logic                      walker_lookup_ans_valid,
     input logic      [NUM_SLOTS-1:0] walker_lookup_ans_slots,
+    input logic                      walk_answer_valid_q,
+    input logic      [NUM_SLOTS-1:0] walk_answer_slots_q,
 
     input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
     input logic [NUM_SLOTS-1:0] slot_alloc,
     input logic [NUM_SLOTS-1:0] slot_port_q,
     input logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q,
-    input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending
+    input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
+    input logic                 sd_lookup_key_load
 );
 
   // Failed assertions, read by the unit testbench before it declares a pass
@@ -174,6 +177,12 @@ module cpt_lookup_checker
     else note_failure("a_resp_owed");
   end
 
+  // The shootdown borrows the key register only while nothing is accepted
+  a_key_load_held :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      sd_lookup_key_load |-> sd_lookup_hold && !(|accept))
+  else note_failure("a_key_load_held");
+
   // Acceptance
   a_one_accept :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $onehot0(accept))
@@ -206,7 +215,8 @@ module cpt_lookup_checker
 
   a_resp_pending :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      lookup_sd_resp_pending == (slot_send | slot_waiting))
+      lookup_sd_resp_pending == (slot_send | slot_waiting |
+      (walk_answer_valid_q ? walk_answer_slots_q : '0)))
   else note_failure("a_resp_pending");
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
@@ -241,6 +251,20 @@ module cpt_lookup_checker
       walker_lookup_ans_valid |->
       walker_lookup_ans_slots != '0 && (walker_lookup_ans_slots & ~slot_walk) == '0)
   else note_failure("a_walker_ans_slots");
+
+  // The registered answer still finds its slots walking
+  a_walk_answer_slots :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      walk_answer_valid_q |-> (walk_answer_slots_q & ~slot_walk) == '0)
+  else note_failure("a_walk_answer_slots");
+
+  a_walk_answer_taken :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      walker_lookup_ans_valid |=> walk_answer_valid_q &&
+      walk_answer_slots_q == $past(
+      walker_lookup_ans_slots
+  ))
+  else note_failure("a_walk_answer_taken");
 
   // Snapshot
   a_snapshot_quiet :

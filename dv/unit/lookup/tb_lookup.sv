@@ -49,6 +49,8 @@ module tb_lookup;
   logic         [NUM_SLOTS-1:0]              walker_lookup_ans_slots;
   walk_result_t                              walker_lookup_ans;
   logic                                      sd_lookup_hold;
+  logic                                      sd_lookup_key_load;
+  logic      [                   PN_W-1:0]  sd_lookup_key_page;
   logic                                      lookup_sd_idle;
   logic         [NUM_SLOTS-1:0]              lookup_sd_resp_pending;
 
@@ -95,6 +97,8 @@ module tb_lookup;
       .walker_lookup_ans_slots(walker_lookup_ans_slots),
       .walker_lookup_ans      (walker_lookup_ans),
       .sd_lookup_hold         (sd_lookup_hold),
+      .sd_lookup_key_load     (sd_lookup_key_load),
+      .sd_lookup_key_page     (sd_lookup_key_page),
       .lookup_sd_idle         (lookup_sd_idle),
       .lookup_sd_resp_pending (lookup_sd_resp_pending)
   );
@@ -495,6 +499,9 @@ module tb_lookup;
   int count_context_wait;
   int count_out_of_order;
   int count_held;
+  int count_key_load;
+  bit key_load_prev;
+  logic [PN_W-1:0] key_load_page_prev;
   int count_first_cycle_request;
   int count_load_change;
   int count_revert_load;
@@ -533,7 +540,16 @@ module tb_lookup;
     return total;
   endfunction
 
+  // The front end registers a walk answer before the slots check it, so the
+  // slot holds its response two cycles after the answer. The shootdown counts
+  // it as pending from the register on.
   function automatic bit produced(input entry_t entry, input longint now);
+    if (!entry.valid) return 0;
+    if (!entry.walk) return now >= entry.accepted + 3;
+    return entry.answered && now >= entry.answered_cycle + 2;
+  endfunction
+
+  function automatic bit pending(input entry_t entry, input longint now);
     if (!entry.valid) return 0;
     if (!entry.walk) return now >= entry.accepted + 3;
     return entry.answered && now >= entry.answered_cycle + 1;
@@ -567,6 +583,7 @@ module tb_lookup;
     accept_prev = 0;
     accept_prev2 = 0;
     load_prev = 0;
+    key_load_prev = 0;
   endtask
 
   // Request generation
@@ -762,6 +779,12 @@ module tb_lookup;
       end else if (accept_lookup_prev && lookup_tlb_key_s1 !== accept_key_prev) begin
         fail("stage-1 key differs from the model");
       end
+      if (key_load_prev) begin
+        count_key_load++;
+        if (lookup_tlb_key_s1.page !== key_load_page_prev) begin
+          fail("stage-1 key page does not carry the shootdown's page");
+        end
+      end
       if (lookup_sd_idle !== !(accept_prev || accept_prev2)) begin
         fail("idle flag does not match the pipeline");
       end
@@ -870,7 +893,7 @@ module tb_lookup;
       pending_expect = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int t = 0; t < 8; t++) begin
-          if (produced(book[p][t], cycle)) pending_expect++;
+          if (pending(book[p][t], cycle)) pending_expect++;
         end
         if (l1_resp_valid[p] && l1_resp_ready[p]) begin
           // counted above before the handshake cleared the entry
@@ -1123,6 +1146,8 @@ module tb_lookup;
       accept_prev = accept_now;
       accept_lookup_prev = lookup_now;
       accept_key_prev = key_now;
+      key_load_prev = sd_lookup_key_load;
+      key_load_page_prev = sd_lookup_key_page;
       ctx_prev = ctx_in;
       cycles_out_of_reset++;
 
@@ -1223,7 +1248,14 @@ module tb_lookup;
       l1_req[p] <= drive_req[p];
       l1_resp_ready[p] <= chance(resp_ready_rate[p]);
     end
-    sd_lookup_hold <= chance(hold_rate);
+    // The shootdown loads the key page only while it holds the front end
+    begin
+      bit hold_next;
+      hold_next = chance(hold_rate);
+      sd_lookup_hold <= hold_next;
+      sd_lookup_key_load <= hold_next && chance(50);
+      sd_lookup_key_page <= {rand32(), rand32()};
+    end
     ptlb_lookup_block <= chance(block_rate);
     rwalk_lookup_idle <= !rwalk_busy_force && !chance(rwalk_busy_rate);
     ctx_in <= ctx_next;
@@ -1619,6 +1651,8 @@ module tb_lookup;
     rtlb_lookup_hit_data_s2 = '0;
     ptlb_lookup_block = 1'b0;
     sd_lookup_hold = 1'b0;
+    sd_lookup_key_load = 1'b0;
+    sd_lookup_key_page = '0;
     alloc_valid = 1'b0;
     alloc_virt = 1'b0;
     alloc_asid = '0;
@@ -1659,12 +1693,13 @@ module tb_lookup;
     $display("loads with a change in the load cycle %0d, reverts with a load %0d, without %0d",
              count_load_change, count_revert_load, count_revert_wait);
     $display("changes in the first two cycles out of reset %0d", count_reset_change);
+    $display("shootdown pages through the key register %0d", count_key_load);
     if (count_range_hit == 0 || count_page_hit == 0 || count_hit_fault == 0 ||
         count_gstage_to_walker == 0 || count_join == 0 || count_late_response == 0 ||
         count_evict == 0 || count_both_valid == 0 || count_context_wait == 0 ||
         count_out_of_order == 0 || count_held == 0 || count_first_cycle_request == 0 ||
         count_load_change == 0 || count_revert_load == 0 || count_revert_wait == 0 ||
-        count_reset_change == 0) begin
+        count_reset_change == 0 || count_key_load == 0) begin
       fail("a feature of the front end was never exercised");
     end
     if (outstanding() != 0) fail("requests left outstanding at the end");

@@ -1,12 +1,12 @@
 // Context table
 //
 // Eight entries of {V, ASID, VMID} stand in for full contexts in the flop arrays.
-// A fill looks its context up combinationally and allocates an entry if it is
-// missing, taking an invalid entry first and otherwise the next one round-robin
-// that is not a current context of the snapshot. The indices of the two current
-// contexts are registered and recomputed after every snapshot load or allocation.
-// In a cycle without a fill's allocation, a current context of an active mode
-// that is missing is allocated by the table itself, so the walk caches can use it.
+// The two current contexts of the snapshot are kept as registered masks, which
+// one bank of comparators recomputes after a snapshot load, and which every
+// allocation updates. The same bank matches a shootdown's ASID and VMID in the
+// bump cycle, which wins when both fall in one cycle. An allocation always
+// writes a current context: a fill's own, or a missing one of an active mode
+// that the table allocates itself in a cycle without a fill.
 
 module cpt_context_table
   import cpt_pkg::*;
@@ -20,10 +20,14 @@ module cpt_context_table
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      lookup_snapshot_load,
 
+    // A fill's context is the current context of its V, so only V is read. The
+    // checker compares its ASID and VMID with the snapshot.
     input  logic              alloc_valid,
     input  logic              alloc_virt,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ASID_W-1:0] alloc_asid,
     input  logic [VMID_W-1:0] alloc_vmid,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [ CTX_W-1:0] ctx_alloc_idx,
     output logic              ctx_evict_valid,
     output logic [ CTX_W-1:0] ctx_evict_idx,
@@ -32,7 +36,9 @@ module cpt_context_table
     output logic [1:0][  CTX_W-1:0] ctx_cur_idx,
     output logic [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
 
-    // The command's pages select entries elsewhere, never contexts
+    // The command's pages select entries elsewhere, never contexts. The match
+    // vectors are valid in the bump cycle only.
+    input  logic               sd_ctx_bump,
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_t               sd_ctx_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -62,13 +68,21 @@ module cpt_context_table
   logic [NUM_CTX-1:0] entry_valid_q;
   ctx_key_t [NUM_CTX-1:0] entry_q;
   ctx_key_t [NUM_CURRENT-1:0] current_key;
+  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match_q;
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match;
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_vm_match;
   logic [NUM_CTX-1:0] current_any;
+  logic recompute_pending_q;
+  logic recompute;
+  logic masks_stale;
+  logic [ASID_W-1:0] asid_operand;
+  logic [VMID_W-1:0] vmid_operand;
+  logic [NUM_CTX-1:0] asid_equal;
+  logic [NUM_CTX-1:0] vs_asid_equal;
+  logic [NUM_CTX-1:0] vmid_equal;
+  logic alloc_sel;
   ctx_key_t alloc_key;
   logic [NUM_CTX-1:0] alloc_match;
-  logic [NUM_CURRENT-1:0] alloc_current;
-  logic [NUM_CURRENT-1:0] alloc_current_vm;
   logic [NUM_CTX-1:0] invalid_pick;
   logic [2*NUM_CTX-1:0] rotated;
   logic [NUM_CTX-1:0] rotate_pick;
@@ -78,7 +92,6 @@ module cpt_context_table
   logic [CTX_W-1:0] rr_next_q;
   logic alloc_write;
   logic [NUM_CTX-1:0] entry_write;
-  logic load_done_q;
   logic current_update;
   logic [NUM_CURRENT-1:0] current_active;
   logic [NUM_CURRENT-1:0] current_missing;
@@ -94,17 +107,55 @@ module cpt_context_table
         asid: lookup_snapshot.vsatp.asid,
         vmid: lookup_snapshot.hgatp.vmid
     };
-    for (int v = 0; v < NUM_CURRENT; v++) begin
-      for (int i = 0; i < NUM_CTX; i++) begin
-        current_vm_match[v][i] = entry_valid_q[i] && entry_q[i].virt == current_key[v].virt &&
-            entry_q[i].vmid == current_key[v].vmid;
-        current_match[v][i] = current_vm_match[v][i] && entry_q[i].asid == current_key[v].asid;
+  end
+
+  // Recompute after a load. A bump in that cycle takes the comparators, and
+  // the recompute follows in the next cycle, while the shootdown still holds
+  // the front end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recompute_pending_q <= 1'b0;
+    end else begin
+      recompute_pending_q <= lookup_snapshot_load || (recompute_pending_q && sd_ctx_bump);
+    end
+  end
+
+  assign recompute = recompute_pending_q && !sd_ctx_bump;
+  assign masks_stale = recompute_pending_q && sd_ctx_bump;
+
+  // Shared comparators. Entries with V=0 always have VMID 0, because only
+  // current contexts are written.
+  assign asid_operand = sd_ctx_bump ? sd_ctx_cmd.asid : lookup_snapshot.satp.asid;
+  assign vmid_operand = sd_ctx_bump ? sd_ctx_cmd.vmid : lookup_snapshot.hgatp.vmid;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      asid_equal[i] = entry_q[i].asid == asid_operand;
+      vs_asid_equal[i] = entry_q[i].asid == lookup_snapshot.vsatp.asid;
+      vmid_equal[i] = entry_q[i].vmid == vmid_operand;
+    end
+  end
+
+  // Current matches, from the registered masks or, when recomputed, the compare
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      if (recompute) begin
+        current_vm_match[0][i] = entry_valid_q[i] && !entry_q[i].virt;
+        current_vm_match[1][i] = entry_valid_q[i] && entry_q[i].virt && vmid_equal[i];
+        current_match[0][i] = current_vm_match[0][i] && asid_equal[i];
+        current_match[1][i] = current_vm_match[1][i] && vs_asid_equal[i];
+      end else begin
+        current_vm_match[0][i] = ctx_cur_vm_mask[0][i];
+        current_vm_match[1][i] = ctx_cur_vm_mask[1][i];
+        current_match[0][i] = current_match_q[0][i];
+        current_match[1][i] = current_match_q[1][i];
       end
     end
     current_any = current_match[0] | current_match[1];
   end
 
-  // Own allocation of a missing current context, V=0 first
+  // Own allocation of a missing current context, V=0 first, never from stale
+  // masks
   assign current_active[0] = lookup_snapshot.satp.sv48;
   assign current_active[1] = lookup_snapshot.vsatp.sv48 || lookup_snapshot.hgatp.sv48;
 
@@ -114,25 +165,14 @@ module cpt_context_table
     end
   end
 
-  assign self_alloc = !alloc_valid && (|current_missing);
+  assign self_alloc = !alloc_valid && !masks_stale && (|current_missing);
   assign self_virt = !current_missing[0];
   assign alloc_any = alloc_valid || self_alloc;
 
-  // Allocation lookup
-  assign alloc_key = alloc_valid ?
-      '{virt: alloc_virt, asid: alloc_asid, vmid: alloc_vmid}
-      : current_key[self_virt];
-
-  always_comb begin
-    for (int i = 0; i < NUM_CTX; i++) begin
-      alloc_match[i] = entry_valid_q[i] && entry_q[i] == alloc_key;
-    end
-    for (int v = 0; v < NUM_CURRENT; v++) begin
-      alloc_current_vm[v] = alloc_key.virt == current_key[v].virt &&
-          alloc_key.vmid == current_key[v].vmid;
-      alloc_current[v] = alloc_current_vm[v] && alloc_key.asid == current_key[v].asid;
-    end
-  end
+  // Allocation
+  assign alloc_sel = alloc_valid ? alloc_virt : self_virt;
+  assign alloc_key = current_key[alloc_sel];
+  assign alloc_match = current_match[alloc_sel];
 
   // Victim: lowest invalid entry, else the first non-current one from rr_next_q
   // on. At most two entries are current, so one is always left.
@@ -195,22 +235,14 @@ module cpt_context_table
     assign entry_q[i] = key_q;
   end
 
-  // Current indices, from the table as it will be after this cycle's write, so
-  // a written entry is compared through the allocation key. The snapshot
-  // register changes at the end of a load cycle, so we recompute in the cycle
-  // after the load.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_done_q <= 1'b0;
-    end else begin
-      load_done_q <= lookup_snapshot_load;
-    end
-  end
-
-  assign current_update = load_done_q || alloc_write;
+  // Registered masks and outputs, as the table will be after this cycle's
+  // write. A written entry holds the current context of alloc_sel, so it
+  // matches that V and not the other.
+  assign current_update = recompute || alloc_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      current_match_q <= '0;
       ctx_cur_valid <= '0;
       ctx_cur_idx <= '0;
       ctx_cur_vm_mask <= '0;
@@ -218,11 +250,12 @@ module cpt_context_table
       for (int v = 0; v < NUM_CURRENT; v++) begin
         logic [NUM_CTX-1:0] next_match;
         for (int i = 0; i < NUM_CTX; i++) begin
-          next_match[i] = entry_write[i] ? alloc_current[v] : current_match[v][i];
-          ctx_cur_vm_mask[v][i] <= entry_write[i] ? alloc_current_vm[v] : current_vm_match[v][i];
+          next_match[i] = entry_write[i] ? alloc_sel == 1'(v) : current_match[v][i];
+          ctx_cur_vm_mask[v][i] <= entry_write[i] ? alloc_sel == 1'(v) : current_vm_match[v][i];
         end
+        current_match_q[v] <= next_match;
         ctx_cur_valid[v] <= |next_match;
-        ctx_cur_idx[v]   <= ctx_index(next_match);
+        ctx_cur_idx[v] <= ctx_index(next_match);
       end
     end
   end
@@ -232,8 +265,8 @@ module cpt_context_table
     for (int i = 0; i < NUM_CTX; i++) begin
       logic vmid_hit;
       logic asid_hit;
-      vmid_hit = sd_ctx_cmd.vmid_all || entry_q[i].vmid == sd_ctx_cmd.vmid;
-      asid_hit = sd_ctx_cmd.asid_all || entry_q[i].asid == sd_ctx_cmd.asid;
+      vmid_hit = sd_ctx_cmd.vmid_all || vmid_equal[i];
+      asid_hit = sd_ctx_cmd.asid_all || asid_equal[i];
       ctx_sd_vm_match[i] = 1'b0;
       ctx_sd_match[i] = 1'b0;
       unique case (sd_ctx_cmd.op)

@@ -27,6 +27,7 @@ module cpt_context_table_checker
     input logic [1:0][  CTX_W-1:0] ctx_cur_idx,
     input logic [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
 
+    input logic               sd_ctx_bump,
     input logic [NUM_CTX-1:0] entry_valid_q,
     input logic [NUM_CTX-1:0][ASID_W+VMID_W:0] entry_q
 );
@@ -65,8 +66,8 @@ module cpt_context_table_checker
   logic settled;
   logic [1:0] current_active;
   logic [1:0] current_missing;
-  logic load_q1;
-  logic load_q2;
+  logic recompute_due_q;
+  logic stale;
 
   always_comb begin
     current_key[0] = {1'b0, lookup_snapshot.satp.asid, VMID_W'(0)};
@@ -118,10 +119,37 @@ module cpt_context_table_checker
       ctx_evict_idx == ctx_alloc_idx)
   else note_failure("a_evict_needed");
 
+  // The current masks are recomputed in the first cycle after a load without
+  // a bump
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recompute_due_q <= 1'b0;
+    end else begin
+      recompute_due_q <= lookup_snapshot_load || (recompute_due_q && sd_ctx_bump);
+    end
+  end
+
+  assign stale = recompute_due_q && sd_ctx_bump;
+
+  // A fill's context is the current context of its V, and no fill meets
+  // masks that wait for their recompute
+  a_alloc_current :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      alloc_valid |-> alloc_key == current_key[alloc_virt] && !stale)
+  else note_failure("a_alloc_current");
+
+  // Entries of V=0 hold VMID 0, which the V=0 compare leaves out
+  for (genvar i = 0; i < NUM_CTX; i++) begin : g_host_vmid
+    a_host_vmid :
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+        entry_valid_q[i] && !entry_q[i][KEY_W-1] |-> entry_q[i][VMID_W-1:0] == '0)
+    else note_failure("a_host_vmid");
+  end
+
   for (genvar v = 0; v < 2; v++) begin : g_own_alloc
     a_own_alloc :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-        !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
+        !alloc_valid && !stale && current_missing[v] && (v == 0 || !current_missing[0]) |=>
         !$stable(
         lookup_snapshot
     ) || |current_match[v])
@@ -130,7 +158,7 @@ module cpt_context_table_checker
 
   a_own_alloc_quiet :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      !alloc_valid && current_missing == '0 |=> $stable(
+      !alloc_valid && (current_missing == '0 || stale) |=> $stable(
       entry_valid_q
   ))
   else note_failure("a_own_alloc_quiet");
@@ -157,18 +185,8 @@ module cpt_context_table_checker
   ))
   else note_failure("a_alloc_written");
 
-  // Current outputs once a snapshot load has been taken in
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_q1 <= 1'b0;
-      load_q2 <= 1'b0;
-    end else begin
-      load_q1 <= lookup_snapshot_load;
-      load_q2 <= load_q1;
-    end
-  end
-
-  assign settled = !load_q1 && !load_q2;
+  // Current outputs once the recompute after a load is done
+  assign settled = !recompute_due_q;
 
   for (genvar v = 0; v < 2; v++) begin : g_current
     a_current_valid :

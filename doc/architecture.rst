@@ -123,6 +123,23 @@ whose only failure is the G-stage check goes to the walker as a miss, because
 a guest-page fault must report the GPA and the TLB does not store it. Every
 other miss waits in its slot and is offered to the walker, oldest first.
 
+A slot stores its tag and port from acceptance on. The rest of the request
+(regime, page, the bits above the VPN and the permission-check fields) goes
+down the pipeline with it, and the slot gets one 63-bit payload written in
+stage 2. A miss writes its regime, page and check fields there, and an
+answer writes result, PPN, size and both permission sets. A waiting miss
+never has an answer, so the two share the bits. The ports clear the fields
+that a fault does not report, so a stored answer may carry data behind a
+fault code.
+
+The walker's answer (outcome and slot mask) is registered as it enters the
+front end, because it comes straight out of the walker's step datapath. In
+the next cycle each attached slot checks the outcome against its own request,
+picks the PPN or, on a guest-page fault, the GPA, and stores its answer over
+the miss it held. A walk answer therefore reaches its port two cycles after
+the walker gives it at the earliest. For the shootdown, a slot named by the
+registered answer already holds a response.
+
 The page TLB is four single-port macros of 256 rows by 128 bits, one per way,
 so all four are read in the same cycle. Ways 0 to 2 hold 4 KiB pages indexed by
 page[7:0]. Way 3 is indexed by page[16:9] and holds either a 4 KiB or a 2 MiB
@@ -151,12 +168,14 @@ cycle, so a fill that lands after stage 1 cannot change a match already made.
 Context table and context snapshot
 ----------------------------------
 
-Every unit translates with one registered copy of the context inputs (satp,
-vsatp, hgatp and the three range-table roots), the snapshot. The front end
+Every unit translates with one registered copy of the context inputs, the
+snapshot. It keeps only what the block reads (332 bits): whether each MODE
+selects Sv48 (Sv48x4 for hgatp), the two ASIDs, the VMID, the three root PPNs
+(hgatp without its bits 1:0) and the three range-table roots. The front end
 samples the inputs every cycle. When the sample differs from the snapshot, it
 stops accepting requests and loads the new snapshot only once no slot is busy,
-the pipeline is empty, the walker has no walk or fill and the range walker is
-idle. Lookups, walks, restarts and range searches therefore never mix two
+the pipeline is empty, the walker has no walk and its fill queue is empty,
+and the range walker is idle. Lookups, walks, restarts and range searches therefore never mix two
 contexts.
 
 For example, the kernel writes satp while slot 5 waits for a walk. The front
@@ -170,9 +189,22 @@ The flop structures (1 GiB array now, range TLB and walk caches later) hold a
 2,000 flops with their comparators. The table has eight entries of V, ASID and
 VMID. It registers the indices of the two current contexts, V=0 (satp.ASID,
 VMID 0) and V=1 (vsatp.ASID, hgatp.VMID), together with a mask of the contexts
-sharing each one's V and VMID, which global entries match through. A fill looks
-up its context when it writes and allocates an entry if needed. The victim is
-never a current context. Evicting a valid entry invalidates every flop entry
+sharing each one's V and VMID, which global entries match through. A fill
+allocates an entry for its context if needed. Because the snapshot never
+loads while a walk or a queued fill is outstanding, a fill's context is
+always the current context of its V, so the table uses the current match of
+that V and has no comparators for fills. The victim is never a current
+context.
+
+The current matches are kept as two registered masks. An allocation updates
+them for the entry it writes, and after a snapshot load one bank of
+comparators recomputes them in the next cycle, in time for a request accepted
+in that cycle. The same bank matches a shootdown's ASID and VMID in the bump
+cycle, the only cycle in which the engine samples the result. When a bump
+falls in the recompute cycle, the bump takes the bank and the recompute
+follows one cycle later. The shootdown holds the front end then, so no
+request reads the stale indices, and the table makes no allocation of its own
+in that cycle. Evicting a valid entry invalidates every flop entry
 with that index in the same cycle, except one being filled with it. Walks
 carry full ASID and VMID and resolve the index only when they fill, so an
 index is never reused under a walk in flight. The page TLB keeps full ASID and

@@ -13,6 +13,8 @@ the range TLB's shootdown compare onto the front end's key register and added
 the G-stage check of VS node reads was reviewed in the same way, and found
 TR-1 and TR-2. The plan that stops filling ranges whose every access faults, so
 that the range TLB stores three permission bits fewer per entry, found PR-1.
+The area and timing changes of the front end were reviewed in the same way
+(FE-1 onwards).
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -379,3 +381,18 @@ models run under ``make model``, outside CI.
        key's. A checker assertion holds it.
      - Range TLB checker ``a_match_stage``, dv/unit/range_tlb (hit data
        against the model in every stage).
+   * - FE-1
+     - Front-end area plan. The context table takes a fill's context to be
+       the current context of its V. If the snapshot could load while a fill
+       waits in the walker's queue, that fill would be stored under the new
+       context, and a later lookup in the new context would hit the old
+       translation.
+     - data corruption
+     - None needed in the RTL: the walker counts as idle only with its fill
+       queue empty, and the page TLB allocates in the cycle it accepts the
+       fill. The load condition now says so in the documents, and the
+       context-table checker asserts that every fill's ASID and VMID equal
+       the current context of its V. No directed test forces a fill to wait
+       in the queue across a context change.
+     - Context-table checker ``a_alloc_current`` in ``dv/unit/lookup`` and
+       every top-level test, ``context_switch``.

@@ -410,7 +410,7 @@ The page size in a response is the smaller of the two stages' leaf sizes, capped
 Context snapshot
 ~~~~~~~~~~~~~~~~
 
-Lookups, walks, restarts, fills and range searches all use one registered snapshot of ``ctx``. The block samples ``ctx`` every cycle. When the sample differs from the snapshot, the block stops accepting requests, lets every accepted request, walk, fill and range search finish with the old snapshot, and then loads the new one. A request accepted in cycle n is therefore translated with the context that was on ``ctx`` in cycle n-1. Changes of satp.ASID and of the modes take effect this way without a fence, as the RISC-V specification requires.
+Lookups, walks, restarts, fills and range searches all use one registered snapshot of ``ctx``. The snapshot holds only what the block reads: for satp and vsatp whether MODE is Sv48, the ASID and the PPN, for hgatp whether MODE is Sv48x4, the VMID and PPN bits 43:2, and the three range-table roots. Every other MODE value translates as Bare. The block samples ``ctx`` every cycle. When the sample differs from the snapshot in any of these, the block stops accepting requests, lets every accepted request, walk, fill and range search finish with the old snapshot, and then loads the new one. A request accepted in cycle n is therefore translated with the context that was on ``ctx`` in cycle n-1. Changes of satp.ASID and of the modes take effect this way without a fence, as the RISC-V specification requires.
 
 Page walks
 ----------
@@ -503,7 +503,7 @@ A fence is accepted only while no other fence is in progress. ``fence_done`` pul
 Completion and the ordering rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A command starts by holding the front end until the lookup pipeline is empty and no fill is being written, and then bumps the epoch. It is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before the bump has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. A response counts as produced before the bump when it is held in a response slot at the start of the bump cycle and not accepted in that cycle. The L1 invalidate is raised only after all of those have been accepted. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
+A command starts by holding the front end until the lookup pipeline is empty and no fill is being written, and then bumps the epoch. It is complete at a node when its entries are invalidated, every walk it covers has been marked, every response produced before the bump has been accepted by its L1, and both L1 TLBs have acknowledged its L1 invalidate. A response counts as produced before the bump when, at the start of the bump cycle, it is held in a response slot or its walk answer has been taken in by the front end but not yet checked, and it is not accepted in that cycle. The L1 invalidate is raised only after all of those have been accepted. Then a fence gets its done pulse and a ring or queue command is forwarded. A response that an L1 accepts after the command is complete at this node never carries a translation that the command covers. A request that overlaps the command in time may get the old or the new translation.
 
 The L1 invalidate carries the command. For INV_RANGE and INV_ASID the span is widened to 512 GiB boundaries (first_page with its low 27 bits cleared, last_page with its low 27 bits set, so that a one-page command at page 0x8000000 covers pages 0x8000000 to 0xfffffff), because an L1 can hold a 4 KiB or 1 GiB piece of a larger leaf that the command names elsewhere. An L1 drops every entry that the widened command covers: for G-stage commands, every entry with V=1 of the VMID.
 

@@ -24,5 +24,6 @@ Weaknesses found by review and tests
 - A range fill does not remove an older entry that overlaps it, and the lowest index wins a multiple hit. This is harmless because the range walker only fills what the range table says, and the table must agree with the page tables.
 - When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement. Walk-cache fills likewise do not look for an older copy of the same step.
 - Purge-marker numbers wrap at 16 bits, which could repeat a number only after 65,536 markers while an older one is still on the ring. No test covers it. The resend interval of 65,536 cycles (TIMEOUT 0) assumes a marker's round trip is shorter, about 29,000 cycles at worst by estimate.
+- No directed test holds a 1 GiB fill in the walker's fill queue across a context change (review finding FE-1). The context table relies on such a fill never meeting a new snapshot, and its checker asserts this in every test, but only the random context switches reach the case.
 - The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.
 - The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each, which is most of the time of ``make test``.

@@ -149,7 +149,7 @@ module cpt_lookup
   slot_state_e [NUM_SLOTS-1:0] slot_state_d;
   logic [NUM_SLOTS-1:0][PORT_W-1:0] slot_port_q;
   logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
-  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older_q;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older;
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_miss;
   logic [NUM_SLOTS-1:0] slot_waiting;
@@ -528,7 +528,7 @@ module cpt_lookup
     for (int p = 0; p < NUM_PORTS; p++) begin
       resp_free[p] = !resp_valid_q[p] || l1_resp_ready[p];
       resp_done[p] = resp_valid_q[p] && l1_resp_ready[p];
-      resp_oldest[p] = oldest_slot(slot_waiting & port_slots[p], slot_older_q);
+      resp_oldest[p] = oldest_slot(slot_waiting & port_slots[p], slot_older);
       resp_oldest_slot[p] = slot_index(resp_oldest[p]);
       resp_load_pipe[p] = answer_s2 && port_s2_q == PORT_W'(p) && resp_free[p];
       resp_load_slot[p] = !(answer_s2 && port_s2_q == PORT_W'(p)) && resp_free[p] &&
@@ -565,7 +565,7 @@ module cpt_lookup
 
   // Walker hand-off, oldest miss first. Slots reach SLOT_MISS in age order, so
   // the offered slot stays the oldest until the walker takes it.
-  assign walker_oldest = oldest_slot(slot_miss, slot_older_q);
+  assign walker_oldest = oldest_slot(slot_miss, slot_older);
   assign walker_slot = slot_index(walker_oldest);
   assign lookup_walker_req_valid = |slot_miss;
 
@@ -686,20 +686,34 @@ module cpt_lookup
     end
   end
 
-  // Age: a new slot is younger than every busy one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state_q <= {NUM_SLOTS{SLOT_FREE}};
-      slot_older_q <= '0;
     end else begin
       slot_state_q <= slot_state_d;
-      for (int i = 0; i < NUM_SLOTS; i++) begin
-        if (slot_alloc[i]) begin
-          slot_older_q[i] <= ~slot_free;
-        end else if (accept_s0) begin
-          slot_older_q[i][slot_s0] <= 1'b0;
+    end
+  end
+
+  // Age, one flop per pair of slots: a new slot is younger than every busy
+  // one. The order of a pair matters only while both are busy.
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_age
+    assign slot_older[i][i] = 1'b0;
+
+    for (genvar j = i + 1; j < NUM_SLOTS; j++) begin : g_pair
+      logic j_older_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          j_older_q <= 1'b0;
+        end else if (slot_alloc[i]) begin
+          j_older_q <= 1'b1;
+        end else if (slot_alloc[j]) begin
+          j_older_q <= 1'b0;
         end
       end
+
+      assign slot_older[i][j] = j_older_q;
+      assign slot_older[j][i] = !j_older_q;
     end
   end
 

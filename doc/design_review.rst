@@ -396,3 +396,16 @@ models run under ``make model``, outside CI.
        in the queue across a context change.
      - Context-table checker ``a_alloc_current`` in ``dv/unit/lookup`` and
        every top-level test, ``context_switch``.
+   * - FE-2
+     - Context table with registered current masks and one comparator bank
+       shared with the shootdown match. Checked: mask upkeep on allocation
+       (a victim is never current), the V=0 compare without VMID, duplicate
+       entries, a bump in the recompute cycle after a load (recompute one
+       cycle later, front end still held), an allocation in the load cycle
+       and in the recompute cycle. No fault found.
+     - none
+     - None needed.
+     - Context-table checker (``a_current_valid``, ``a_current_index``,
+       ``a_current_vm_mask``, ``a_host_vmid``, ``a_alloc_current``) and
+       ``dv/unit/lookup`` (bumps in the recompute cycle), top-level
+       ``context_switch`` and ``fence_kinds``.

@@ -34,3 +34,6 @@ export PLACE_DENSITY = 0.60
 
 # Sign-off figures per corner, written after the final report
 export POST_FINAL_REPORT_TCL = $(PNR_SCRIPTS)/signoff.tcl
+
+# Hold repair beyond the resizer's default buffer limit
+export POST_CTS_TCL = $(PNR_SCRIPTS)/hold_repair.tcl

@@ -241,6 +241,18 @@ module cpt_walker_formal
     return (walks != '0) && ((walks & (walks - 1'b1)) == '0);
   endfunction
 
+  // Slots in START or REPLAY, and the lowest of them
+  logic [NUM_WALKS-1:0] start_ready;
+  logic [   WALK_W-1:0] start_lowest;
+
+  always_comb begin
+    start_lowest = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      start_ready[w] = u_walker.walk_state_q[w] inside {3'd1, 3'd5};
+      if (start_ready[w]) start_lowest = WALK_W'(w);
+    end
+  end
+
   // Induction helpers
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
     always @(posedge clk) begin
@@ -264,6 +276,10 @@ module cpt_walker_formal
       assert (!u_walker.issue_lock_q ||
               (u_walker.walk_state_q[u_walker.issue_lock_walk_q] == 3'd2));
       h_entry : assert (!entry_valid || ((entry_epoch == walker_epoch) == !entry_old_q));
+      h_start_pick :
+      assert ((u_walker.start_any_q == (start_ready != '0)) &&
+              (!u_walker.start_any_q || ((u_walker.start_walk_q == start_lowest) &&
+               (u_walker.start_replay_q == (u_walker.walk_state_q[start_lowest] == 3'd5)))));
       h_probe_onehot : assert (!u_walker.probe_valid_q || one_walk(u_walker.probe_walk_q));
       h_apply_onehot : assert (!u_walker.apply_valid_q || one_walk(u_walker.apply_walk_q));
       h_probe_apart :

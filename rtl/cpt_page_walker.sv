@@ -121,8 +121,12 @@ module cpt_page_walker
   logic [NUM_WALKS-1:0] key_write;
   walk_key_t key_new;
 
-  logic start_any;
-  logic [WALK_W-1:0] start_walk;
+  logic start_any_q;
+  logic start_replay_q;
+  logic [WALK_W-1:0] start_walk_q;
+  logic start_any_d;
+  logic start_replay_d;
+  logic [WALK_W-1:0] start_walk_d;
   logic event_valid;
   logic event_start;
   logic event_replay;
@@ -294,25 +298,37 @@ module cpt_page_walker
   end
 
   // Event choice: a PTE return has no ready, so it always wins. Starts and
-  // replays share the lower priority, lowest slot first.
+  // replays share the lower priority, lowest slot first. The pick is made from
+  // the next slot states and registered, which keeps it off the event path.
   always_comb begin
-    start_walk = '0;
+    start_any_d = 1'b0;
+    start_replay_d = 1'b0;
+    start_walk_d = '0;
     for (int w = NUM_WALKS - 1; w >= 0; w--) begin
-      if (walk_state_q[w] inside {WALK_START, WALK_REPLAY}) start_walk = WALK_W'(w);
+      if (walk_state_d[w] inside {WALK_START, WALK_REPLAY}) begin
+        start_any_d = 1'b1;
+        start_replay_d = walk_state_d[w] == WALK_REPLAY;
+        start_walk_d = WALK_W'(w);
+      end
     end
   end
 
-  always_comb begin
-    start_any = 1'b0;
-    for (int w = 0; w < NUM_WALKS; w++) begin
-      start_any |= walk_state_q[w] inside {WALK_START, WALK_REPLAY};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_any_q <= 1'b0;
+      start_replay_q <= 1'b0;
+      start_walk_q <= '0;
+    end else begin
+      start_any_q <= start_any_d;
+      start_replay_q <= start_replay_d;
+      start_walk_q <= start_walk_d;
     end
   end
 
-  assign event_valid  = axi_walker_resp_valid | start_any;
-  assign event_walk   = axi_walker_resp_valid ? axi_walker_resp_walk : start_walk;
-  assign event_start  = !axi_walker_resp_valid & (walk_state_q[start_walk] == WALK_START);
-  assign event_replay = !axi_walker_resp_valid & (walk_state_q[start_walk] == WALK_REPLAY);
+  assign event_valid  = axi_walker_resp_valid | start_any_q;
+  assign event_walk   = axi_walker_resp_valid ? axi_walker_resp_walk : start_walk_q;
+  assign event_start  = !axi_walker_resp_valid & start_any_q & !start_replay_q;
+  assign event_replay = !axi_walker_resp_valid & start_any_q & start_replay_q;
   assign event_onehot = event_valid ? (NUM_WALKS'(1) << event_walk) : '0;
   assign event_marked = walk_mark_q[event_walk] | walk_covered[event_walk];
 

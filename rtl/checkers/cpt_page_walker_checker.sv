@@ -59,6 +59,7 @@ module cpt_page_walker_checker
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_START = 3'd1;
   localparam logic [2:0] STATE_ISSUE = 3'd2;
   localparam logic [2:0] STATE_WAIT = 3'd3;
   localparam logic [2:0] STATE_PROBE = 3'd4;
@@ -387,6 +388,27 @@ module cpt_page_walker_checker
   a_replay_event :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     event_replay |-> !axi_walker_resp_valid && walk_state[event_walk] == STATE_REPLAY);
+
+  // The registered start pick is the lowest slot in START or REPLAY
+  logic                start_expected;
+  logic [WALK_W-1:0]   start_expected_walk;
+
+  always_comb begin
+    start_expected = 1'b0;
+    start_expected_walk = '0;
+    for (int w = NUM_WALKS - 1; w >= 0; w--) begin
+      if (walk_state[w] == STATE_START || walk_state[w] == STATE_REPLAY) begin
+        start_expected = 1'b1;
+        start_expected_walk = WALK_W'(w);
+      end
+    end
+  end
+
+  a_start_pick :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    !axi_walker_resp_valid |-> event_valid == start_expected &&
+      (!start_expected || (event_walk == start_expected_walk &&
+                           event_start == (walk_state[start_expected_walk] == STATE_START))));
 
   a_replay_no_start :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) !(event_replay && event_start));

@@ -49,6 +49,7 @@ module cpt_walk_cache
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LEVEL_BITS = 9;
   localparam int unsigned PAGE_LOW = LEVEL_BITS * MIN_LEVEL;
+  localparam int unsigned NODES = ENTRIES - 1;
 
   if (ENTRIES != (1 << INDEX_W) || ENTRIES < 2) begin : g_entries_check
     $error("cpt_walk_cache: ENTRIES must be a power of two, at least 2");
@@ -96,6 +97,19 @@ module cpt_walk_cache
       below = below | (below << shift);
     end
     return bits & ~below;
+  endfunction
+
+  function automatic logic [NODES-1:0] touch(input logic [NODES-1:0] tree,
+                                              input logic [INDEX_W-1:0] index);
+    logic [NODES-1:0] touched;
+    int unsigned node;
+    touched = tree;
+    node = 0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      touched[node] = !index[INDEX_W-1-level];
+      node = 2 * node + 1 + int'(index[INDEX_W-1-level]);
+    end
+    return touched;
   endfunction
 
   function automatic logic [INDEX_W-1:0] encode(input logic [ENTRIES-1:0] one_hot);
@@ -271,21 +285,49 @@ module cpt_walk_cache
   assign fill_index = encode(fill_target);
   assign fill_set   = fill_accept ? fill_target : '0;
 
-  // Replacement. A hit touches the tree from the result register, which keeps
-  // the tree update off the compare path. A fill in that same cycle has chosen
-  // its victim before the touch.
-  cpt_plru_tree #(
-      .ENTRIES(ENTRIES),
-      .INDEX_W(INDEX_W)
-  ) u_plru (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .hit_valid   (hit_q),
-      .hit_index   (hit_pick_q.index),
-      .fill_valid  (fill_accept),
-      .fill_index  (fill_index),
-      .victim_index(plru_victim)
-  );
+  // Replacement: tree PLRU, one bit per internal node. A touched entry turns
+  // every node on its path away from itself. A hit touches the tree from the
+  // result register, which keeps the tree off the compare path. A fill's touch
+  // waits in a register and is applied in the next cycle ahead of that cycle's
+  // hit, which keeps the late fill strobe off the tree. The victim is taken
+  // from the tree with the waiting touch applied, so the order of touches is
+  // the same as if each fill touched at once, after the hit of its own cycle.
+  logic [NODES-1:0]   tree_q;
+  logic [NODES-1:0]   tree_seen;
+  logic [NODES-1:0]   tree_d;
+  logic               touch_valid_q;
+  logic [INDEX_W-1:0] touch_index_q;
+
+  assign tree_seen = touch_valid_q ? touch(tree_q, touch_index_q) : tree_q;
+  assign tree_d    = hit_q ? touch(tree_seen, hit_pick_q.index) : tree_seen;
+
+  always_comb begin
+    int unsigned node;
+    node = 0;
+    plru_victim = '0;
+    for (int level = 0; level < INDEX_W; level++) begin
+      plru_victim[INDEX_W-1-level] = tree_seen[node];
+      node = 2 * node + 1 + int'(tree_seen[node]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tree_q <= '0;
+      touch_valid_q <= 1'b0;
+    end else begin
+      if (touch_valid_q || hit_q) begin
+        tree_q <= tree_d;
+      end
+      touch_valid_q <= fill_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_accept) begin
+      touch_index_q <= fill_index;
+    end
+  end
 
   // Valid bits. A fill wins over an eviction of its own context index.
   logic [ENTRIES-1:0] valid_d;

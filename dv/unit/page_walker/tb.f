@@ -1,6 +1,5 @@
 rtl/cpt_pkg.sv
 rtl/cpt_clock_gate.sv
-rtl/cpt_plru_tree.sv
 rtl/cpt_walk_cache.sv
 rtl/cpt_walk_step.sv
 rtl/cpt_fill_queue.sv

@@ -53,9 +53,10 @@ module cpt_page_walker
   // A command covers walks within its span widened to 512 GiB boundaries
   localparam int unsigned TERA_PAGE_SHIFT = 27;
 
-  // G-stage cache payload: next table or leaf PPN, and leaf bits (zero for a
-  // pointer). A leaf's size is the entry's level.
-  localparam int unsigned G_CACHE_W = PPN_W + $bits(pte_perm_t);
+  // G-stage cache payload: next table or leaf PPN, and the leaf bits. Only a
+  // leaf that passed an implicit read is cached, so R, A and U are set exactly
+  // for leaves and stored as one bit. A leaf's size is the entry's level.
+  localparam int unsigned G_CACHE_W = PPN_W + 5;
 
   typedef enum logic [2:0] {
     WALK_IDLE,
@@ -73,7 +74,11 @@ module cpt_page_walker
 
   typedef struct packed {
     logic [PPN_W-1:0] ppn;
-    pte_perm_t        perm;
+    logic             leaf;
+    logic             d;
+    logic             g;
+    logic             x;
+    logic             w;
   } g_cache_data_t;
 
   // Two-dimensional walk position: stage-1 level, G-stage level, the GPA under
@@ -170,7 +175,10 @@ module cpt_page_walker
   logic step_g_cache_fill;
   logic [LEVEL_W-1:0] step_g_cache_level;
   logic [PPN_W-1:0] step_g_cache_ppn;
+  // A and U of a cached leaf equal its R
+  /* verilator lint_off UNUSEDSIGNAL */
   pte_perm_t step_g_cache_perm;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PN_W-1:0] s1_cache_page;
   logic s1_lookup_valid;
@@ -184,6 +192,7 @@ module cpt_page_walker
   logic g_cache_hit;
   logic [LEVEL_W-1:0] g_cache_hit_level;
   g_cache_data_t g_cache_hit_data;
+  pte_perm_t g_cache_hit_perm;
   logic probe_valid_q;
   logic probe_s1_q;
   logic probe_g_q;
@@ -413,7 +422,21 @@ module cpt_page_walker
       step_g_cache_fill;
 
   assign g_fill_data.ppn = step_g_cache_ppn;
-  assign g_fill_data.perm = step_g_cache_perm;
+  assign g_fill_data.leaf = step_g_cache_perm.r;
+  assign g_fill_data.d = step_g_cache_perm.d;
+  assign g_fill_data.g = step_g_cache_perm.g;
+  assign g_fill_data.x = step_g_cache_perm.x;
+  assign g_fill_data.w = step_g_cache_perm.w;
+
+  always_comb begin
+    g_cache_hit_perm.d = g_cache_hit_data.d;
+    g_cache_hit_perm.a = g_cache_hit_data.leaf;
+    g_cache_hit_perm.g = g_cache_hit_data.g;
+    g_cache_hit_perm.u = g_cache_hit_data.leaf;
+    g_cache_hit_perm.x = g_cache_hit_data.x;
+    g_cache_hit_perm.w = g_cache_hit_data.w;
+    g_cache_hit_perm.r = g_cache_hit_data.leaf;
+  end
 
   cpt_walk_cache #(
       .ENTRIES  (WALK_CACHE_ENTRIES),
@@ -509,7 +532,7 @@ module cpt_page_walker
   // Hit applied
   assign probe_s1_hit = apply_valid_q & apply_s1_q & s1_cache_hit;
   assign probe_g_hit  = apply_valid_q & apply_g_q & g_cache_hit;
-  assign probe_g_leaf = g_cache_hit_data.perm.r | g_cache_hit_data.perm.x;
+  assign probe_g_leaf = g_cache_hit_data.leaf;
   assign probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
 
   // A miss leaves the step fields alone, so the defaults serve the hits only.
@@ -525,7 +548,7 @@ module cpt_page_walker
     end else if (probe_g_hit && probe_g_leaf) begin
       probe_state = WALK_REPLAY;
       probe_step.g_level = g_cache_hit_level;
-      probe_step.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_data.perm});
+      probe_step.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_perm});
     end else if (probe_g_hit) begin
       probe_step.g_level = probe_next_level;
       probe_step.pte_addr = {g_cache_hit_data.ppn, apply_pos.gpa[probe_next_level*9+:9], 3'b000};

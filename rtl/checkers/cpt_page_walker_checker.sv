@@ -47,6 +47,7 @@ module cpt_page_walker_checker
     input logic                                 g_lookup_valid,
     input logic                                 s1_fill_valid,
     input logic                                 g_fill_valid,
+    input pte_perm_t                            g_fill_perm,
     input logic                                 event_ctx_valid,
     input logic                                 probe_valid_q,
     input logic      [NUM_WALKS-1:0]            probe_walk_q,
@@ -410,6 +411,13 @@ module cpt_page_walker_checker
       (!start_expected || (event_walk == start_expected_walk &&
                            event_start == (walk_state[start_expected_walk] == STATE_START))));
 
+  // A G-stage cache entry is a pointer with no leaf bits, or a leaf with R, A
+  // and U set, which lets the cache keep those three as one bit
+  a_g_fill_bits :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    g_fill_valid |-> (g_fill_perm == '0) ||
+      (g_fill_perm.r && g_fill_perm.a && g_fill_perm.u));
+
   a_replay_no_start :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) !(event_replay && event_start));
 
@@ -479,6 +487,7 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .g_lookup_valid            (g_lookup_valid),
     .s1_fill_valid             (s1_fill_valid),
     .g_fill_valid              (g_fill_valid),
+    .g_fill_perm               (step_g_cache_perm),
     .event_ctx_valid           (event_ctx_valid),
     .probe_valid_q             (probe_valid_q),
     .probe_walk_q              (probe_walk_q),

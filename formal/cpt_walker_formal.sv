@@ -125,13 +125,13 @@ module cpt_walker_formal
   logic       [NUM_WALKS-1:0] start_now;
   logic       [  WALK_W-1:0]  event_walk;
   logic                       entry_valid;
-  logic       [ EPOCH_W-1:0]  entry_epoch;
+  logic                       entry_stale;
   logic                       entry_write;
   logic                       wc_fill;
 
   assign event_walk  = u_walker.event_walk;
   assign entry_valid = u_walker.u_fill_queue.entry_valid_q;
-  assign entry_epoch = u_walker.u_fill_queue.entry_q.epoch;
+  assign entry_stale = u_walker.u_fill_queue.entry_stale_q;
   assign entry_write = u_walker.u_fill_queue.entry_write;
   assign wc_fill     = u_walker.s1_fill_valid || u_walker.g_fill_valid;
 
@@ -172,8 +172,8 @@ module cpt_walker_formal
     end
   end
 
-  // At most 2^16 - 1 bumps while one attempt or one queued fill waits, so the
-  // epoch compare cannot alias. Simulation checks the same limit as an
+  // At most 2^16 - 1 bumps while one attempt waits, so the epoch compare
+  // cannot alias. Simulation checks the same limit as an
   // assertion.
   always_comb begin
     if (rst_n && sd_walker_bump) begin
@@ -181,7 +181,6 @@ module cpt_walker_formal
         assume (!walk_has_epoch[w] ||
                 (u_walker.walk_pos_q[w].epoch != walker_epoch + EPOCH_W'(1)));
       end
-      assume (!entry_valid || (entry_epoch != walker_epoch + EPOCH_W'(1)));
     end
   end
 
@@ -275,7 +274,7 @@ module cpt_walker_formal
       h_issue_lock :
       assert (!u_walker.issue_lock_q ||
               (u_walker.walk_state_q[u_walker.issue_lock_walk_q] == 3'd2));
-      h_entry : assert (!entry_valid || ((entry_epoch == walker_epoch) == !entry_old_q));
+      h_entry : assert (!entry_valid || (entry_stale == entry_old_q));
       h_start_pick :
       assert ((u_walker.start_any_q == (start_ready != '0)) &&
               (!u_walker.start_any_q || ((u_walker.start_walk_q == start_lowest) &&

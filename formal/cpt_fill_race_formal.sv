@@ -40,6 +40,8 @@ module cpt_fill_race_formal
   logic                     sd_ring_cmd_ready;
   logic                     sd_ring_done;
   logic                     sd_lookup_hold;
+  logic                     sd_lookup_key_load;
+  logic [PN_W-1:0]          sd_lookup_key_page;
   logic                     sd_walker_bump;
   cmd_t                     sd_walker_cmd;
   logic                     sd_walker_wc_inv_valid;
@@ -71,6 +73,8 @@ module cpt_fill_race_formal
       .sd_lookup_hold        (sd_lookup_hold),
       .lookup_sd_idle        (lookup_sd_idle),
       .lookup_sd_resp_pending(lookup_sd_resp_pending),
+      .sd_lookup_key_load    (sd_lookup_key_load),
+      .sd_lookup_key_page    (sd_lookup_key_page),
       .sd_walker_bump        (sd_walker_bump),
       .sd_walker_cmd         (sd_walker_cmd),
       .sd_walker_wc_inv_valid(sd_walker_wc_inv_valid),

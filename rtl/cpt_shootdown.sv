@@ -33,6 +33,8 @@ module cpt_shootdown
     output logic                 sd_lookup_hold,
     input  logic                 lookup_sd_idle,
     input  logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
+    output logic                 sd_lookup_key_load,
+    output logic [     PN_W-1:0] sd_lookup_key_page,
 
     // Walker and walk caches
     output logic               sd_walker_bump,
@@ -304,6 +306,11 @@ module cpt_shootdown
           ctx_match: match_q,
           ctx_vm_match: vm_match_q
       };
+
+  // The range TLB compares against the front end's key register, so we load
+  // the last page there in the bump cycle and the first page in the next
+  assign sd_lookup_key_load = bump || rtlb_valid_q;
+  assign sd_lookup_key_page = rtlb_valid_q ? cmd_q.first_page : cmd_q.last_page;
 
   assign sd_rtlb_inv_valid = rtlb_valid_q;
   assign sd_rtlb_inv_cmd = cmd_q;

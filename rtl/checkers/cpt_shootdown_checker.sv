@@ -20,6 +20,7 @@ module cpt_shootdown_checker
     input logic                 sd_lookup_hold,
     input logic                 lookup_sd_idle,
     input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
+    input logic                 sd_lookup_key_load,
 
     input logic sd_walker_bump,
     input logic sd_walker_wc_inv_valid,
@@ -169,6 +170,15 @@ module cpt_shootdown_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       sd_walker_bump || sd_walker_wc_inv_valid || sd_ptlb_inv_valid || sd_rtlb_inv_valid ||
       l1_inv_valid |-> open_q);
+
+  // The key register is ours only in the bump cycle and the range TLB's
+  // compare cycle, both under the hold, after the pipeline has drained
+  a_key_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sd_lookup_key_load == (sd_walker_bump || sd_rtlb_inv_valid));
+
+  a_key_load_held :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_lookup_key_load |-> sd_lookup_hold);
 
   // Bump once, after two idle cycles under the hold
   a_bump_once :

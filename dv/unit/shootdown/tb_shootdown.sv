@@ -65,6 +65,9 @@ module tb_shootdown;
   logic       [  NUM_CTX-1:0] sd_rtlb_ctx_match;
   logic       [  NUM_CTX-1:0] sd_rtlb_ctx_vm_match;
   logic                       rtlb_sd_inv_done;
+  logic                       rtlb_apply_q;
+  logic                       sd_lookup_key_load;
+  logic       [     PN_W-1:0] sd_lookup_key_page;
   logic                       l1_inv_valid;
   cmd_t                       l1_inv;
   logic                       itlb_inv_ack;
@@ -97,6 +100,8 @@ module tb_shootdown;
       .sd_ptlb_inv           (sd_ptlb_inv),
       .ptlb_sd_inv_done      (ptlb_sd_inv_done),
       .ptlb_sd_split_possible(ptlb_sd_split_possible),
+      .sd_lookup_key_load    (sd_lookup_key_load),
+      .sd_lookup_key_page    (sd_lookup_key_page),
       .sd_rtlb_inv_valid     (sd_rtlb_inv_valid),
       .sd_rtlb_inv_cmd       (sd_rtlb_inv_cmd),
       .sd_rtlb_ctx_match     (sd_rtlb_ctx_match),
@@ -392,6 +397,7 @@ module tb_shootdown;
       ptlb_sd_inv_done <= 1'b0;
       ptlb_count_q <= 0;
       rtlb_sd_inv_done <= 1'b0;
+      rtlb_apply_q <= 1'b0;
       l1_count_q <= 0;
       itlb_acked_q <= 1'b0;
       dtlb_acked_q <= 1'b0;
@@ -483,6 +489,18 @@ module tb_shootdown;
         cur_rtlb_sent = 1'b1;
       end
       if (rtlb_sd_inv_done && cur_open && cur_rtlb_sent) cur_rtlb_done = 1'b1;
+
+      // The key register carries the last page at the bump, then the first
+      check(sd_lookup_key_load === (sd_walker_bump || sd_rtlb_inv_valid), "key load cycles");
+      if (sd_walker_bump) begin
+        check(sd_lookup_key_page === sd_walker_cmd.last_page, "last page into the key");
+      end
+      if (sd_rtlb_inv_valid) begin
+        check(sd_lookup_key_page === sd_rtlb_inv_cmd.first_page, "first page into the key");
+      end
+      if (sd_lookup_key_load) begin
+        check(!s1_q && !s2_q && sd_lookup_hold, "key loaded only into a drained, held front end");
+      end
 
       if (ptlb_waiting) begin
         check(sd_ptlb_inv_valid && sd_ptlb_inv == ptlb_waiting_payload,
@@ -657,8 +675,9 @@ module tb_shootdown;
         if (ptlb_count_q == 1) ptlb_sd_inv_done <= 1'b1;
       end
 
-      // Range TLB stand-in
-      rtlb_sd_inv_done <= sd_rtlb_inv_valid;
+      // Range TLB stand-in: compare, apply, done
+      rtlb_apply_q <= sd_rtlb_inv_valid;
+      rtlb_sd_inv_done <= rtlb_apply_q;
 
       // L1 stand-ins
       if (l1_inv_valid) begin

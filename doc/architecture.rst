@@ -321,16 +321,32 @@ A range entry contains a 36-bit base VPN, a 36-bit inclusive limit VPN, a
 44-bit PPN offset, both stages' permissions, the context index, stage and
 valid. The walker fills no range whose every access faults, so A is set at
 each stage an entry holds and U at its G stage, and those three bits are
-rebuilt from the stage on a hit instead of being stored. The limit is the last page of the range, so a range that ends at the
-top of the 48-bit space can be written. Each entry has two comparators,
-base <= X and Y <= limit. A lookup drives X = Y = page and hits when both hold
-and the context matches. A shootdown drives X with its last page and Y with
-its first, which is the overlap test with inclusive limits, and so reuses the
-lookup comparators while the front end is held. Several hits select the lowest
-index. Replacement is tree-PLRU over 31 bits, updated on every hit. A range hit
-reports a 4 KiB page. G entries hold GPA ranges below 2^48 and serve V=1
-lookups with vsatp bare. A VS+G entry is the intersection of a VS range and a G
-range.
+rebuilt from the stage on a hit instead of being stored. The limit is the last
+page of the range, so a range that ends at the top of the 48-bit space can be
+written. Each entry has two comparators, base <= X and X <= limit, and X is
+always the page in the front end's stage-1 key register. A lookup hits when
+both hold and the context matches, and stage 1 registers the lowest matching
+index with its offset and permissions. Stage 2 only adds the offset to the
+page, which the front end keeps in its own stage-2 register. Replacement is
+tree-PLRU over 31 bits, updated on every hit, and a fill takes an invalid
+entry first. A range hit reports a 4 KiB page. G entries hold GPA ranges below
+2^48 and serve V=1 lookups with vsatp bare. A VS+G entry is the intersection
+of a VS range and a G range.
+
+A shootdown uses the same comparators while the front end is held. The engine
+loads its last page into the key register in the bump cycle and its first page
+in the next one. In the first of the two cycles we keep base <= last page for
+every entry, and in the second the limit compare gives first page <= limit,
+which completes the overlap test with inclusive limits. Entries are cleared at
+the end of the second cycle and the engine sees done one cycle later. Fills are
+refused in both cycles, so no entry changes between the two compares. Keeping
+the shootdown's pages out of the comparators' inputs leaves the 64 comparators
+and the select on a path that starts at the key register alone. The context
+masks (the current contexts for a lookup, the command's ASID and VMID matches
+for a shootdown) are switched before the per-entry select, so one pair of
+selects serves both. The range TLB's step stays far inside the page TLB's
+probe or scan, which runs at the same time, so the per-node figure does not
+change.
 
 The range walker starts after a page-walk fill when the relevant root is
 enabled, and runs one search at a time. A trigger that arrives while it is busy

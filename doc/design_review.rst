@@ -11,7 +11,7 @@ walk-cache probe one cycle back, for timing, was reviewed the same way (WP-1).
 The plan that split the range walker's wide operations over more cycles, moved
 the range TLB's shootdown compare onto the front end's key register and added
 the G-stage check of VS node reads was reviewed in the same way, and found
-TR-1 and TR-2. The plan that stops filling ranges whose every access faults, so
+TR-1 to TR-3. The plan that stops filling ranges whose every access faults, so
 that the range TLB stores three permission bits fewer per entry, found PR-1.
 The area and timing changes of the front end were reviewed in the same way
 (FE-1 onwards).
@@ -372,6 +372,23 @@ models run under ``make model``, outside CI.
      - None needed, because the G search's hit test and the cover test are
        the same inclusive compare over 38 bits. A checker assertion holds it.
      - Range walker checker ``a_g_range_covers``, dv/unit/range_walker.
+   * - TR-3
+     - Timing review. The range TLB's shootdown compare now takes two cycles
+       through the front end's key register (last page, then first page).
+       Checked: a fill, a context eviction or a lookup between the two
+       compares, a fill accepted in the bump cycle, and the top-of-space
+       corner (a last page at or above 2^36). No fault found, because fills
+       are refused in both cycles, an eviction only clears valid bits, the
+       front end is held and drained, and a fill of the bump cycle is seen by
+       both compares.
+     - none
+     - None needed. The range TLB finishes one cycle later, far inside the
+       page TLB's probe or scan.
+     - Range TLB checker (``a_apply_follows``, ``a_no_lookup_in_match``,
+       ``a_one_command``), shootdown checker (``a_key_load``,
+       ``a_key_load_held``), dv/unit/range_tlb (a span between two entries
+       and one touching both), top-level ``shootdown_random``,
+       ``make targets-shootdown``.
    * - PR-1
      - Permission review. A hit reports A and U from the lookup key's stage.
        A V=1 lookup whose key said VS+G but which hit a VS-only entry would

@@ -1,11 +1,12 @@
 // Range TLB
 //
-// Thirty-two fully associative range entries in flops, each with a pair of
-// comparators (base <= X and Y <= limit). A lookup drives X = Y = page and
-// compares, picks the lowest matching entry and registers it in stage 1, so a
-// fill at the end of stage 1 cannot change a hit already taken. Stage 2 only
-// adds the offset. A shootdown drives X = last page and Y = first page through
-// the same comparators while the front end is held.
+// Thirty-two fully associative range entries in flops, each with a base and a
+// limit comparator against the page in the front end's stage-1 key register.
+// A lookup compares, picks the lowest matching entry and registers it in stage
+// 1, so a fill at the end of stage 1 cannot change a hit already taken. Stage 2
+// only adds the offset. A shootdown runs while the front end is held and takes
+// two cycles: the key register first holds its last page, and we keep the base
+// compares, then its first page, and the limit compares finish the overlap test.
 
 module cpt_range_tlb
   import cpt_pkg::*;
@@ -17,6 +18,8 @@ module cpt_range_tlb
     /* verilator lint_off UNUSEDSIGNAL */
     // The key ASID and VMID are resolved to context indices upstream
     input  lookup_key_t                    lookup_tlb_key_s1,
+    // The key page one cycle later, for the offset add
+    input  logic        [PN_W-1:0]         lookup_tlb_page_s2,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           lookup_tlb_valid_s1,
     input  logic        [1:0]              ctx_cur_valid,
@@ -40,7 +43,8 @@ module cpt_range_tlb
     // Shootdown match
     input  logic               sd_rtlb_inv_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    // ASID, VMID and their all flags arrive already decoded in the two masks
+    // ASID, VMID and their all flags arrive already decoded in the two masks,
+    // and the pages through the key register
     input  cmd_t               sd_rtlb_inv_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [NUM_CTX-1:0] sd_rtlb_ctx_match,
@@ -69,7 +73,6 @@ module cpt_range_tlb
   typedef struct packed {
     logic [RANGE_IDX_W-1:0] index;
     stage_e                 stage;
-    logic [VPN_W-1:0]       page;
     logic [PPN_W-1:0]       offset;
     pte_perm_t              perm_s1;
     pte_perm_t              perm_g;
@@ -167,39 +170,72 @@ module cpt_range_tlb
     assign entry[i] = restore(valid_q[i], payload_q);
   end
 
-  // Shared comparators
-  logic [         PN_W-1:0] compare_upper;
-  logic [         PN_W-1:0] compare_lower;
-  logic                     upper_above_space;
-  logic                     lower_above_space;
+  // Comparators. Both sides always take the stage-1 key page. Entries end
+  // below 2^36 pages, so a page with bit 36 or 37 set is above every limit
+  // and at or above every base.
+  logic [     VPN_W-1:0] key_page;
+  logic                     key_above_space;
+  logic [RANGE_ENTRIES-1:0] base_at_or_below;
+  logic [RANGE_ENTRIES-1:0] limit_at_or_above;
   logic [RANGE_ENTRIES-1:0] span_hit;
 
-  assign compare_upper = sd_rtlb_inv_valid ? sd_rtlb_inv_cmd.last_page : lookup_tlb_key_s1.page;
-  assign compare_lower = sd_rtlb_inv_valid ? sd_rtlb_inv_cmd.first_page : lookup_tlb_key_s1.page;
-
-  // Entries end below 2^36 pages, so a page with bit 36 or 37 set is above
-  // every limit and at or above every base. A lookup of such a page misses.
-  assign upper_above_space = |compare_upper[PN_W-1:VPN_W];
-  assign lower_above_space = |compare_lower[PN_W-1:VPN_W];
+  assign key_page = lookup_tlb_key_s1.page[VPN_W-1:0];
+  assign key_above_space = |lookup_tlb_key_s1.page[PN_W-1:VPN_W];
 
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      span_hit[i] = (upper_above_space || (entry[i].base <= compare_upper[VPN_W-1:0])) &&
-          !lower_above_space && (compare_lower[VPN_W-1:0] <= entry[i].limit);
+      base_at_or_below[i] = entry[i].base <= key_page;
+      limit_at_or_above[i] = key_page <= entry[i].limit;
+      span_hit[i] = !key_above_space && base_at_or_below[i] && limit_at_or_above[i];
     end
   end
 
-  // Lookup context
+  // Shootdown span in two cycles. The front end is held and the shootdown
+  // puts its last page in the key register for the valid cycle, then its first
+  // page for the apply cycle. The base compare of the first cycle is kept.
+  logic                     sd_apply_q;
+  logic                     sd_upper_clk;
+  logic [RANGE_ENTRIES-1:0] sd_upper_q;
+  logic [RANGE_ENTRIES-1:0] sd_span_hit;
+
+  cpt_clock_gate u_sd_upper_gate (
+      .clk      (clk),
+      .enable   (sd_rtlb_inv_valid),
+      .gated_clk(sd_upper_clk)
+  );
+
+  always_ff @(posedge sd_upper_clk) begin
+    sd_upper_q <= base_at_or_below | {RANGE_ENTRIES{key_above_space}};
+  end
+
+  assign sd_span_hit = sd_upper_q & limit_at_or_above & {RANGE_ENTRIES{!key_above_space}};
+
+  // Context masks. A lookup and a shootdown apply never meet, so the two
+  // share one pair of per-entry selects. The masks are switched before the
+  // select, which keeps the shootdown off the compare path.
   logic               key_virt;
   logic [NUM_CTX-1:0] key_ctx_own;
-  logic [NUM_CTX-1:0] key_ctx_global;
+  logic [NUM_CTX-1:0] own_mask;
+  logic [NUM_CTX-1:0] vm_mask;
 
   assign key_virt = lookup_tlb_key_s1.stage != STAGE_S;
-  assign key_ctx_global = ctx_cur_vm_mask[key_virt];
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       key_ctx_own[c] = ctx_cur_valid[key_virt] && (ctx_cur_idx[key_virt] == CTX_W'(c));
+    end
+  end
+
+  assign own_mask = sd_apply_q ? sd_rtlb_ctx_match : key_ctx_own;
+  assign vm_mask  = sd_apply_q ? sd_rtlb_ctx_vm_match : ctx_cur_vm_mask[key_virt];
+
+  logic [RANGE_ENTRIES-1:0] entry_own;
+  logic [RANGE_ENTRIES-1:0] entry_vm;
+
+  always_comb begin
+    for (int i = 0; i < RANGE_ENTRIES; i++) begin
+      entry_own[i] = own_mask[entry[i].ctx];
+      entry_vm[i]  = vm_mask[entry[i].ctx];
     end
   end
 
@@ -212,10 +248,9 @@ module cpt_range_tlb
   // every context of that VMID the way global entries do.
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      lookup_match_s1[i] = lookup_tlb_valid_s1 && !sd_rtlb_inv_valid && valid_q[i] &&
-          span_hit[i] && (entry[i].stage == lookup_tlb_key_s1.stage) &&
-          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G)) ?
-              key_ctx_global[entry[i].ctx] : key_ctx_own[entry[i].ctx]);
+      lookup_match_s1[i] = valid_q[i] && span_hit[i] &&
+          (entry[i].stage == lookup_tlb_key_s1.stage) &&
+          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G)) ? entry_vm[i] : entry_own[i]);
     end
   end
 
@@ -231,7 +266,6 @@ module cpt_range_tlb
           (entry[i].perm_g & PERM_G_KEPT & {7{lookup_select_s1[i]}});
     end
     lookup_pick_s1.index = encode(lookup_select_s1);
-    lookup_pick_s1.page  = lookup_tlb_key_s1.page[VPN_W-1:0];
     lookup_pick_s1.stage = lookup_tlb_key_s1.stage;
   end
 
@@ -244,7 +278,7 @@ module cpt_range_tlb
     if (!rst_n) begin
       lookup_hit_s2_q <= 1'b0;
     end else begin
-      lookup_hit_s2_q <= |lookup_match_s1;
+      lookup_hit_s2_q <= lookup_tlb_valid_s1 && (|lookup_match_s1);
     end
   end
 
@@ -261,7 +295,7 @@ module cpt_range_tlb
   assign rtlb_lookup_hit_s2 = lookup_hit_s2_q;
 
   always_comb begin
-    rtlb_lookup_hit_data_s2.ppn = PPN_W'(lookup_pick_s2_q.page) + lookup_pick_s2_q.offset;
+    rtlb_lookup_hit_data_s2.ppn = PPN_W'(lookup_tlb_page_s2[VPN_W-1:0]) + lookup_pick_s2_q.offset;
     rtlb_lookup_hit_data_s2.size = SIZE_4K;
     rtlb_lookup_hit_data_s2.perm_s1 = lookup_pick_s2_q.perm_s1;
     rtlb_lookup_hit_data_s2.perm_g = lookup_pick_s2_q.perm_g;
@@ -278,6 +312,7 @@ module cpt_range_tlb
   logic [RANGE_ENTRIES-1:0] fill_free_first;
   logic [  RANGE_IDX_W-1:0] plru_victim;
   logic [  RANGE_IDX_W-1:0] fill_victim;
+  logic [RANGE_ENTRIES-1:0] fill_place;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,7 +322,7 @@ module cpt_range_tlb
     end
   end
 
-  assign rtlb_rwalk_fill_ready = fill_open_q && !sd_rtlb_inv_valid;
+  assign rtlb_rwalk_fill_ready = fill_open_q && !sd_rtlb_inv_valid && !sd_apply_q;
   assign fill_accept = rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready;
   assign fill_any_free = !(&valid_q);
   assign fill_free_first = lowest_one(~valid_q);
@@ -295,9 +330,11 @@ module cpt_range_tlb
 
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      fill_set[i] = fill_accept && (fill_victim == RANGE_IDX_W'(i));
+      fill_place[i] = fill_any_free ? fill_free_first[i] : (plru_victim == RANGE_IDX_W'(i));
     end
   end
+
+  assign fill_set = fill_place & {RANGE_ENTRIES{fill_accept}};
 
   // Replacement. A hit touches the tree in stage 2, from registered state, to keep
   // the tree off the stage-1 path. A fill in that same cycle picks its victim
@@ -315,16 +352,12 @@ module cpt_range_tlb
       .victim_index(plru_victim)
   );
 
-  // Shootdown match
+  // Shootdown match, in the apply cycle
   logic [RANGE_ENTRIES-1:0] sd_hit;
 
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      logic own_ctx;
-      logic vm_ctx;
       logic stage_named;
-      own_ctx = sd_rtlb_ctx_match[entry[i].ctx];
-      vm_ctx = sd_rtlb_ctx_vm_match[entry[i].ctx];
       stage_named = sd_rtlb_inv_cmd.stage_vs ?
           (entry[i].stage == STAGE_VS) || (entry[i].stage == STAGE_VSG) :
           (entry[i].stage == STAGE_S);
@@ -332,26 +365,28 @@ module cpt_range_tlb
         OP_NONE: sd_hit[i] = 1'b0;
         OP_INV_RANGE, OP_INV_ASID: begin
           sd_hit[i] = stage_named &&
-              (sd_rtlb_inv_cmd.asid_all ? vm_ctx : own_ctx && !entry[i].perm_s1.g) &&
-              ((sd_rtlb_inv_cmd.op == OP_INV_ASID) || span_hit[i]);
+              (sd_rtlb_inv_cmd.asid_all ? entry_vm[i] : entry_own[i] && !entry[i].perm_s1.g) &&
+              ((sd_rtlb_inv_cmd.op == OP_INV_ASID) || sd_span_hit[i]);
         end
         OP_INV_GPA: begin
-          sd_hit[i] = vm_ctx && ((entry[i].stage == STAGE_VSG) ||
-                                 ((entry[i].stage == STAGE_G) && span_hit[i]));
+          sd_hit[i] = entry_vm[i] && ((entry[i].stage == STAGE_VSG) ||
+                                      ((entry[i].stage == STAGE_G) && sd_span_hit[i]));
         end
-        OP_INV_VMID: sd_hit[i] = vm_ctx && (entry[i].stage != STAGE_S);
+        OP_INV_VMID: sd_hit[i] = entry_vm[i] && (entry[i].stage != STAGE_S);
         // INV_ALL, and the two undefined opcodes, which flush everything to stay safe
         default: sd_hit[i] = 1'b1;
       endcase
-      sd_hit[i] = sd_hit[i] && sd_rtlb_inv_valid && valid_q[i];
+      sd_hit[i] = sd_hit[i] && sd_apply_q && valid_q[i];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sd_apply_q <= 1'b0;
       rtlb_sd_inv_done <= 1'b0;
     end else begin
-      rtlb_sd_inv_done <= sd_rtlb_inv_valid;
+      sd_apply_q <= sd_rtlb_inv_valid;
+      rtlb_sd_inv_done <= sd_apply_q;
     end
   end
 

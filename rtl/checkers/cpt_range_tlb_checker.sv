@@ -24,6 +24,7 @@ module cpt_range_tlb_checker
     input logic [CTX_W-1:0] ctx_evict_idx,
 
     input logic sd_rtlb_inv_valid,
+    input logic sd_apply_q,
     input logic rtlb_sd_inv_done,
 
     input logic         [RANGE_ENTRIES-1:0] valid_q,
@@ -40,7 +41,8 @@ module cpt_range_tlb_checker
 
   // Fill handshake
   a_fill_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rtlb_rwalk_fill_ready |-> !sd_rtlb_inv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rtlb_rwalk_fill_ready |-> !sd_rtlb_inv_valid && !sd_apply_q);
 
   // Nothing is accepted in reset. The check starts after the first edge,
   // because a flop from a random start state sees rst_n only at that edge.
@@ -52,7 +54,7 @@ module cpt_range_tlb_checker
 
   a_fill_open_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !sd_rtlb_inv_valid |-> rtlb_rwalk_fill_ready);
+      $past(rst_n) && !sd_rtlb_inv_valid && !sd_apply_q |-> rtlb_rwalk_fill_ready);
 
   // The walker fills no range whose every access faults, so A is set at each
   // stage and U at the G stage, and these bits are not stored
@@ -74,18 +76,25 @@ module cpt_range_tlb_checker
   a_victim_free_first :
   assert property (@(posedge clk) disable iff (!rst_n) !(&valid_q) |-> !valid_q[fill_victim]);
 
-  // Shootdown timing and effect
+  // Shootdown timing and effect: the compare against the last page, the
+  // apply against the first page, then done
+  a_apply_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_rtlb_inv_valid |=> sd_apply_q);
+
   a_done_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_rtlb_inv_valid |=> rtlb_sd_inv_done);
+  assert property (@(posedge clk) disable iff (!rst_n) sd_apply_q |=> rtlb_sd_inv_done);
 
   a_done_only_after :
-  assert property (@(posedge clk) disable iff (!rst_n) rtlb_sd_inv_done |-> $past(
-      sd_rtlb_inv_valid
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rtlb_sd_inv_done |-> $past(sd_apply_q));
 
-  // The comparators serve one user per cycle, so the front end holds lookups
+  // The shootdown owns the key register for both cycles, so the front end
+  // holds lookups, and a new command never starts in the apply cycle
   a_no_lookup_in_match :
-  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_tlb_valid_s1 && sd_rtlb_inv_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lookup_tlb_valid_s1 && (sd_rtlb_inv_valid || sd_apply_q)));
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sd_rtlb_inv_valid && sd_apply_q));
 
   a_hit_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) rtlb_lookup_hit_s2 |-> $past(

@@ -24,6 +24,7 @@ module tb_range_tlb;
 
   logic                                    lookup_tlb_valid_s1;
   lookup_key_t                             lookup_tlb_key_s1;
+  logic         [       PN_W-1:0]           lookup_tlb_page_s2;
   logic         [        1:0]              ctx_cur_valid;
   logic         [        1:0][  CTX_W-1:0] ctx_cur_idx;
   logic         [        1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
@@ -45,6 +46,7 @@ module tb_range_tlb;
       .rst_n                  (rst_n),
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
+      .lookup_tlb_page_s2     (lookup_tlb_page_s2),
       .ctx_cur_valid          (ctx_cur_valid),
       .ctx_cur_idx            (ctx_cur_idx),
       .ctx_cur_vm_mask        (ctx_cur_vm_mask),
@@ -64,6 +66,9 @@ module tb_range_tlb;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
+
+  // The front end's stage-2 copy of the key page, a plain flop
+  always @(posedge clk) lookup_tlb_page_s2 <= lookup_tlb_key_s1.page;
 
   // Checks and watchdog
   int unsigned cycle_count;
@@ -94,6 +99,10 @@ module tb_range_tlb;
   hit_t         model_hit_data_s2;
   logic         model_done;
   logic         model_open;
+  logic         model_apply;
+  cmd_t         model_cmd;
+  logic [NUM_CTX-1:0] model_ctx_match;
+  logic [NUM_CTX-1:0] model_vm_match;
 
   // Events that the random phase must reach
   int unsigned  count_hit;
@@ -123,6 +132,7 @@ module tb_range_tlb;
     model_hit_data_s2 = '0;
     model_done = 1'b0;
     model_open = 1'b0;
+    model_apply = 1'b0;
   endfunction
 
   function automatic void model_touch(input int unsigned index);
@@ -214,7 +224,16 @@ module tb_range_tlb;
       end
     end
     check(rtlb_sd_inv_done === model_done, "done pulse");
-    check(rtlb_rwalk_fill_ready === (model_open && !sd_rtlb_inv_valid), "fill ready");
+    check(rtlb_rwalk_fill_ready === (model_open && !sd_rtlb_inv_valid && !model_apply),
+          "fill ready");
+
+    // The shootdown owns the key register: last page, then first page
+    if (sd_rtlb_inv_valid) begin
+      check(lookup_tlb_key_s1.page === sd_rtlb_inv_cmd.last_page, "testbench: last page in the key");
+    end
+    if (model_apply) begin
+      check(lookup_tlb_key_s1.page === model_cmd.first_page, "testbench: first page in the key");
+    end
 
     // Stage 1 lookup on the state before this edge
     next_hit = 1'b0;
@@ -246,18 +265,18 @@ module tb_range_tlb;
 
     // Replacement: the stage-2 hit, then the fill
     victim = model_victim();
-    fill_accept = rwalk_rtlb_fill_valid && model_open && !sd_rtlb_inv_valid;
-    if (rwalk_rtlb_fill_valid && sd_rtlb_inv_valid) count_fill_refused++;
+    fill_accept = rwalk_rtlb_fill_valid && model_open && !sd_rtlb_inv_valid && !model_apply;
+    if (rwalk_rtlb_fill_valid && (sd_rtlb_inv_valid || model_apply)) count_fill_refused++;
     if (rwalk_rtlb_fill_valid && !model_open) count_fill_after_reset++;
     if (model_hit_s2) model_touch(model_index_s2);
     if (fill_accept) model_touch(victim);
 
     // Invalidation, then the fill, which wins over an eviction
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      covered = sd_rtlb_inv_valid &&
-          model_covers(model_entry[i], sd_rtlb_inv_cmd, sd_rtlb_ctx_match, sd_rtlb_ctx_vm_match);
+      covered = model_apply &&
+          model_covers(model_entry[i], model_cmd, model_ctx_match, model_vm_match);
       evicted = ctx_evict_valid && model_entry[i].valid && (model_entry[i].ctx == ctx_evict_idx);
-      if (covered) count_sd_clear[sd_rtlb_inv_cmd.op]++;
+      if (covered) count_sd_clear[model_cmd.op]++;
       if (evicted && !(fill_accept && (victim == i))) count_evict_clear++;
       if (covered || evicted) model_entry[i].valid = 1'b0;
     end
@@ -272,7 +291,13 @@ module tb_range_tlb;
     model_hit_s2 = next_hit;
     model_index_s2 = next_index;
     model_hit_data_s2 = next_hit_data;
-    model_done = sd_rtlb_inv_valid;
+    model_done = model_apply;
+    model_apply = sd_rtlb_inv_valid;
+    if (sd_rtlb_inv_valid) begin
+      model_cmd = sd_rtlb_inv_cmd;
+      model_ctx_match = sd_rtlb_ctx_match;
+      model_vm_match = sd_rtlb_ctx_vm_match;
+    end
     model_open = 1'b1;
   endfunction
 
@@ -372,8 +397,12 @@ module tb_range_tlb;
     sd_rtlb_inv_cmd.last_page = last_page;
     sd_rtlb_ctx_match = ctx_match;
     sd_rtlb_ctx_vm_match = vm_match;
+    lookup_tlb_key_s1.page = last_page;
     tick();
-    check(rtlb_sd_inv_done === 1'b1, "done one cycle after the match");
+    lookup_tlb_key_s1.page = first_page;
+    check(rtlb_sd_inv_done === 1'b0, "no done in the apply cycle");
+    tick();
+    check(rtlb_sd_inv_done === 1'b1, "done one cycle after the apply");
     tick();
     check(rtlb_sd_inv_done === 1'b0, "done lasts one cycle");
   endtask
@@ -622,7 +651,8 @@ module tb_range_tlb;
     expect_valid_mask(8'h00, "all");
   endtask
 
-  // A fill offered during a shootdown waits and lands the cycle after
+  // A fill offered during a shootdown waits through both of its cycles and
+  // lands the cycle after
   task automatic test_fill_during_shootdown();
     int unsigned slot;
     flush();
@@ -631,12 +661,32 @@ module tb_range_tlb;
     sd_rtlb_inv_valid = 1'b1;
     sd_rtlb_inv_cmd = '0;
     sd_rtlb_inv_cmd.op = OP_INV_ALL;
+    lookup_tlb_key_s1.page = sd_rtlb_inv_cmd.last_page;
     #1;
-    check(rtlb_rwalk_fill_ready === 1'b0, "fill refused during a match");
+    check(rtlb_rwalk_fill_ready === 1'b0, "fill refused in the compare cycle");
+    tick();
+    rwalk_rtlb_fill_valid = 1'b1;
+    lookup_tlb_key_s1.page = sd_rtlb_inv_cmd.first_page;
+    #1;
+    check(rtlb_rwalk_fill_ready === 1'b0, "fill refused in the apply cycle");
     tick();
     expect_valid_mask(8'h00, "refused fill not written");
     fill(rwalk_rtlb_fill, slot);
     expect_valid_mask(8'h01, "fill after the match");
+  endtask
+
+  // The overlap test uses the key page of each cycle, so an entry that only
+  // the first page or only the last page would reach is judged on both
+  task automatic test_two_cycle_span();
+    int unsigned slot;
+    flush();
+    fill_s(36'h1000, 36'h1fff, 44'h40000, slot);
+    fill_s(36'h3000, 36'h3fff, 44'h50000, slot);
+    // Last page below entry 1's base, first page above entry 0's limit
+    shootdown(OP_INV_RANGE, 1'b0, 1'b0, 38'h2000, 38'h2fff, 8'b0000_0010, '0);
+    expect_valid_mask(8'h03, "span between two entries");
+    shootdown(OP_INV_RANGE, 1'b0, 1'b0, 38'h1fff, 38'h3000, 8'b0000_0010, '0);
+    expect_valid_mask(8'h00, "span touching both entries");
   endtask
 
   // A fill held through a reset is taken only in the second cycle after it,
@@ -777,6 +827,7 @@ module tb_range_tlb;
     logic [PN_W-1:0] last;
     sd_rtlb_inv_valid = 1'b1;
     sd_rtlb_inv_cmd   = '0;
+    lookup_tlb_key_s1 = '0;
     case ($urandom_range(
         19
     ))
@@ -803,12 +854,16 @@ module tb_range_tlb;
     end
     sd_rtlb_ctx_match = NUM_CTX'($urandom);
     sd_rtlb_ctx_vm_match = NUM_CTX'($urandom);
+    lookup_tlb_key_s1.page = sd_rtlb_inv_cmd.last_page;
+    lookup_tlb_key_s1.stage = stage_e'($urandom_range(3));
   endtask
 
   task automatic random_traffic(input int unsigned cycles);
     logic fill_waiting;
+    logic apply_next;
     int unsigned reset_at;
     fill_waiting = 1'b0;
+    apply_next = 1'b0;
     reset_at = $urandom_range(RESET_INTERVAL / 2, RESET_INTERVAL);
     for (int unsigned n = 0; n < cycles; n++) begin
       if ($urandom_range(15) == 0) begin
@@ -836,14 +891,19 @@ module tb_range_tlb;
         ctx_evict_idx = CTX_W'($urandom);
       end
 
-      // The front end is held while a command is matched
-      if ($urandom_range(15) == 0) begin
+      // The front end is held for both cycles of a command, and the key
+      // register holds its first page in the second
+      if (apply_next) begin
+        lookup_tlb_key_s1.page = sd_rtlb_inv_cmd.first_page;
+        apply_next = 1'b0;
+      end else if ($urandom_range(15) == 0) begin
         drive_random_shootdown();
+        apply_next = 1'b1;
       end else if ($urandom_range(9) < 7) begin
         drive_random_lookup();
       end
 
-      fill_waiting = rwalk_rtlb_fill_valid && sd_rtlb_inv_valid;
+      fill_waiting = rwalk_rtlb_fill_valid && (sd_rtlb_inv_valid || dut.sd_apply_q);
 
       // Reset in mid-traffic, asserted between edges
       if (n == reset_at) begin
@@ -853,6 +913,8 @@ module tb_range_tlb;
         @(negedge clk);
         rst_n = 1'b1;
         fill_waiting = 1'b0;
+        apply_next = 1'b0;
+        sd_rtlb_inv_valid = 1'b0;
         reset_at = n + $urandom_range(RESET_INTERVAL / 2, RESET_INTERVAL);
       end
       tick();
@@ -890,6 +952,7 @@ module tb_range_tlb;
     test_context_eviction();
     test_command_kinds();
     test_fill_during_shootdown();
+    test_two_cycle_span();
     test_fill_across_reset();
     $display("tb_range_tlb: directed cases done after %0d checks", check_count);
 

@@ -29,6 +29,7 @@ module cpt_lookup
 
     output logic        lookup_tlb_valid_s1,
     output lookup_key_t lookup_tlb_key_s1,
+    output logic [PN_W-1:0] lookup_tlb_page_s2,
     input  logic        ptlb_lookup_hit_s2,
     input  hit_t        ptlb_lookup_hit_data_s2,
     input  logic        ptlb_lookup_block,
@@ -475,6 +476,7 @@ module cpt_lookup
     addr_high_s2_q <= addr_high_s1_q;
   end
 
+  assign lookup_tlb_page_s2 = page_s2_q;
   assign addr_s2 = {addr_high_s2_q, page_s2_q[VPN_W-1:0]};
   assign hit_s2  = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
 

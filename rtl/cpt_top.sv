@@ -89,6 +89,9 @@ module cpt_top
   logic                                       lookup_snapshot_load;
   logic                                       lookup_tlb_valid_s1;
   lookup_key_t                                lookup_tlb_key_s1;
+  logic         [      PN_W-1:0]              lookup_tlb_page_s2;
+  logic                                       sd_lookup_key_load;
+  logic         [      PN_W-1:0]              sd_lookup_key_page;
   logic                                       ptlb_lookup_hit_s2;
   hit_t                                       ptlb_lookup_hit_data_s2;
   logic                                       ptlb_lookup_block;
@@ -217,6 +220,7 @@ module cpt_top
       .rwalk_lookup_idle      (rwalk_lookup_idle),
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
+      .lookup_tlb_page_s2     (lookup_tlb_page_s2),
       .ptlb_lookup_hit_s2     (ptlb_lookup_hit_s2),
       .ptlb_lookup_hit_data_s2(ptlb_lookup_hit_data_s2),
       .ptlb_lookup_block      (ptlb_lookup_block),
@@ -229,8 +233,8 @@ module cpt_top
       .walker_lookup_ans_slots(walker_lookup_ans_slots),
       .walker_lookup_ans      (walker_lookup_ans),
       .sd_lookup_hold         (sd_lookup_hold),
-      .sd_lookup_key_load     (1'b0),
-      .sd_lookup_key_page     ('0),
+      .sd_lookup_key_load     (sd_lookup_key_load),
+      .sd_lookup_key_page     (sd_lookup_key_page),
       .lookup_sd_idle         (lookup_sd_idle),
       .lookup_sd_resp_pending (lookup_sd_resp_pending)
   );
@@ -366,6 +370,7 @@ module cpt_top
       .rst_n                  (core_rst_n),
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
+      .lookup_tlb_page_s2     (lookup_tlb_page_s2),
       .ctx_cur_valid          (ctx_cur_valid),
       .ctx_cur_idx            (ctx_cur_idx),
       .ctx_cur_vm_mask        (ctx_cur_vm_mask),
@@ -423,6 +428,8 @@ module cpt_top
       .sd_lookup_hold        (sd_lookup_hold),
       .lookup_sd_idle        (lookup_sd_idle),
       .lookup_sd_resp_pending(lookup_sd_resp_pending),
+      .sd_lookup_key_load    (sd_lookup_key_load),
+      .sd_lookup_key_page    (sd_lookup_key_page),
       .sd_walker_bump        (sd_walker_bump),
       .sd_walker_cmd         (sd_walker_cmd),
       .sd_walker_wc_inv_valid(sd_walker_wc_inv_valid),

@@ -37,6 +37,7 @@ module tb_lookup;
   logic                                      rwalk_lookup_idle;
   logic                                      lookup_tlb_valid_s1;
   lookup_key_t                               lookup_tlb_key_s1;
+  logic [PN_W-1:0] lookup_tlb_page_s2;
   logic                                      ptlb_lookup_hit_s2;
   hit_t                                      ptlb_lookup_hit_data_s2;
   logic                                      ptlb_lookup_block;
@@ -86,6 +87,7 @@ module tb_lookup;
       .rwalk_lookup_idle      (rwalk_lookup_idle),
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
+      .lookup_tlb_page_s2     (lookup_tlb_page_s2),
       .ptlb_lookup_hit_s2     (ptlb_lookup_hit_s2),
       .ptlb_lookup_hit_data_s2(ptlb_lookup_hit_data_s2),
       .ptlb_lookup_block      (ptlb_lookup_block),

@@ -9,3 +9,4 @@ rtl/checkers/cpt_shootdown_checker.sv
 rtl/checkers/cpt_ring_node_checker.sv
 rtl/checkers/cpt_regs_checker.sv
 rtl/checkers/cpt_range_walker_checker.sv
+rtl/checkers/cpt_fill_race_checker.sv

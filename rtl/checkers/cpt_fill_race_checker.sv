@@ -1,0 +1,141 @@
+// Fill and shootdown race over the page TLB
+//
+// A ghost flag follows every walk attempt, the queued fill and every page-TLB
+// entry (each SRAM row of each way, and each 1 GiB entry). It is set when the
+// data comes from an attempt that was live at a bump. Once a command is done,
+// no valid entry may carry it, and no fill handshake may offer such data.
+
+// The lint tool counts rst_n in disable iff as a synchronous use of an
+// asynchronous reset, which is intended here.
+/* verilator lint_off SYNCASYNCNET */
+
+module cpt_fill_race_checker
+  import cpt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands
+    input logic fence_done,
+    input logic sd_ring_done,
+    input logic sd_walker_bump,
+
+    // Walker attempts and its fill queue
+    input logic [NUM_WALKS-1:0][2:0] walk_state,
+    input logic                      event_valid,
+    input logic                      event_start,
+    input logic [   WALK_W-1:0]      event_walk,
+    input logic                      fill_write,
+    input logic                      fill_queued,
+    input logic                      walker_ptlb_fill_valid,
+    input logic                      ptlb_walker_fill_ready,
+
+    // Page-TLB writes and valid bits
+    input logic [   PTLB_WAYS-1:0]                 ram_we,
+    input logic [   PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr,
+    input logic [   PTLB_WAYS-1:0][ PTLB_SETS-1:0] row_valid,
+    input logic [GIGA_ENTRIES-1:0]                 giga_set,
+    input logic [GIGA_ENTRIES-1:0]                 giga_valid
+);
+
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+
+  logic up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  // Attempts live at a bump, and the queued fill
+  logic [NUM_WALKS-1:0] attempt_old_q;
+  logic                 queue_old_q;
+  logic                 write_old;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attempt_old_q <= '0;
+      queue_old_q   <= 1'b0;
+    end else begin
+      for (int w = 0; w < NUM_WALKS; w++) begin
+        if (walk_state[w] == STATE_IDLE ||
+            (event_valid && event_start && event_walk == WALK_W'(w))) begin
+          attempt_old_q[w] <= 1'b0;
+        end else if (sd_walker_bump) begin
+          attempt_old_q[w] <= 1'b1;
+        end
+      end
+      if (fill_write) begin
+        queue_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
+      end else if (sd_walker_bump) begin
+        queue_old_q <= 1'b1;
+      end
+    end
+  end
+
+  // Data written into the page TLB in a bump cycle counts as old
+  assign write_old = queue_old_q || sd_walker_bump;
+
+  // Entries
+  logic [PTLB_WAYS-1:0][PTLB_SETS-1:0] row_old_q;
+  logic [GIGA_ENTRIES-1:0]             giga_old_q;
+  logic                                old_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_old_q  <= '0;
+      giga_old_q <= '0;
+    end else begin
+      for (int w = 0; w < PTLB_WAYS; w++) begin
+        if (ram_we[w]) begin
+          row_old_q[w][ram_addr[w]] <= write_old;
+        end
+      end
+      for (int i = 0; i < GIGA_ENTRIES; i++) begin
+        if (giga_set[i]) begin
+          giga_old_q[i] <= write_old;
+        end
+      end
+    end
+  end
+
+  assign old_left = |(row_old_q & row_valid) || |(giga_old_q & giga_valid);
+
+  a_done_row_clean :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    fence_done || sd_ring_done |-> !old_left);
+
+  a_row_fill_fresh :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    walker_ptlb_fill_valid && ptlb_walker_fill_ready |-> !write_old);
+
+  // A fill queued before the bump and still waiting in the bump cycle
+  c_fill_at_bump :
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) sd_walker_bump && fill_queued);
+
+endmodule
+
+bind cpt_top cpt_fill_race_checker u_fill_race_checker (
+    .clk                   (clk),
+    .rst_n                 (core_rst_n),
+    .fence_done            (fence_done),
+    .sd_ring_done          (sd_ring_done),
+    .sd_walker_bump        (u_shootdown.sd_walker_bump),
+    .walk_state            (u_page_walker.walk_state_q),
+    .event_valid           (u_page_walker.event_valid),
+    .event_start           (u_page_walker.event_start),
+    .event_walk            (u_page_walker.event_walk),
+    .fill_write            (u_page_walker.u_fill_queue.entry_write),
+    .fill_queued           (u_page_walker.u_fill_queue.entry_valid_q &&
+                            !u_page_walker.u_fill_queue.entry_stale),
+    .walker_ptlb_fill_valid(walker_ptlb_fill_valid),
+    .ptlb_walker_fill_ready(ptlb_walker_fill_ready),
+    .ram_we                (u_page_tlb.ram_we),
+    .ram_addr              (u_page_tlb.ram_addr),
+    .row_valid             (u_page_tlb.valid_q),
+    .giga_set              (u_page_tlb.u_giga.fill_set),
+    .giga_valid            (u_page_tlb.u_giga.valid_q)
+);

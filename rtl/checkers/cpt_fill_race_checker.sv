@@ -80,9 +80,9 @@ module cpt_fill_race_checker
   assign write_old = queue_old_q || sd_walker_bump;
 
   // Entries
-  logic [PTLB_WAYS-1:0][PTLB_SETS-1:0] row_old_q;
-  logic [GIGA_ENTRIES-1:0]             giga_old_q;
-  logic                                old_left;
+  logic [   PTLB_WAYS-1:0][PTLB_SETS-1:0] row_old_q;
+  logic [GIGA_ENTRIES-1:0]                giga_old_q;
+  logic                                   old_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -34,6 +34,7 @@ module tb_axi_slave
   int unsigned     latency_max;
   int unsigned     r_percent;
   int unsigned     r_gap_max;
+  bit              data_at_ar;
 
   // Reads owed, at most one per ID
   bit              owed[NUM_AXI_IDS];
@@ -43,6 +44,7 @@ module tb_axi_slave
   longint unsigned owed_due[NUM_AXI_IDS];
   longint unsigned owed_order[NUM_AXI_IDS];
   longint unsigned ar_count;
+  longint unsigned owed_data[NUM_AXI_IDS];
 
   // Statistics
   int unsigned     reads;
@@ -65,6 +67,7 @@ module tb_axi_slave
     latency_max = 8;
     r_percent = 100;
     r_gap_max = 3;
+    data_at_ar = 0;
     for (int id = 0; id < NUM_AXI_IDS; id++) begin
       owed[id] = 0;
       owed_address[id] = 0;
@@ -174,6 +177,8 @@ module tb_axi_slave
         else bursts++;
         address = longint'(araddr);
         reads_at[address] = reads_of(address) + 1;
+        // A single read may take its data when its address is accepted
+        owed_data[id] = cpt_model_mem_read(address);
       end
       ar_waiting = arvalid === 1'b1 && !arready;
       if (ar_waiting) ar_stalls++;
@@ -195,7 +200,7 @@ module tb_axi_slave
           address = owed_address[id] + 8 * owed_beat[id];
           rvalid <= 1;
           rid <= AXI_ID_W'(id);
-          rdata <= cpt_model_mem_read(address);
+          rdata <= (data_at_ar && owed_beats[id] == 1) ? owed_data[id] : cpt_model_mem_read(address);
           rresp <= 2'(cpt_model_mem_error(address));
           rlast <= owed_beat[id] == owed_beats[id] - 1;
           if (cpt_model_mem_error(address) != 0) error_beats++;

@@ -2478,6 +2478,8 @@ module tb_top;
     end
   endtask
 
+  `include "tb_replay.svh"
+
   // Test sequence
 
   string       test_name;
@@ -2545,6 +2547,10 @@ module tb_top;
       "shootdown_random": test_shootdown_random(4000);
       "shootdown_reset": test_shootdown_reset();
       "shootdown_targets": test_shootdown_targets();
+      "replay_bump_vs_fill": test_replay_bump_vs_fill();
+      "replay_join_answering_walk": test_replay_join_answering_walk();
+      "replay_mark_vs_answer": test_replay_mark_vs_answer();
+      "replay_pre_bump_response": test_replay_pre_bump_response();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -85,8 +85,10 @@ models run under ``make model``, outside CI.
        answer in the same cycle resolve in favor of the mark.
      - dv/unit/page_walker (mark and answer in the same cycle), pipeline model
        (``make model``), formal proofs ``walker`` and ``fill_race`` (``make
-       formal``), top-level ``walk_race`` (commands issued during walks' last
-       reads, many repetitions).
+       formal``), top-level ``replay_mark_vs_answer`` (the model's case
+       replayed, with the mark and the answer in the same cycle) and
+       ``walk_race`` (commands issued during walks' last reads, many
+       repetitions).
    * - DR-6
      - A walk for page Y inside a 2 MiB page holds the old leaf. A fence
        names page X of the same superpage and covers only walks at X, so the

@@ -68,17 +68,26 @@ Properties
    * - 5. Once a command is done, the page-TLB row holds no entry from a walk
        attempt that was live at its bump
      - ``fill_race``: ``a_done_row_clean``, ``a_row_fill_fresh``
-     - none (see below)
+     - ``a_done_row_clean``, ``a_row_fill_fresh``
      - smtbmc bitwuzla, k-induction, proved
 
 The walker harness coverage rule is written again from the command table of
 the interface, not taken from the RTL. The ghost flags of properties 1, 3 and
 5 follow walk attempts and the queued fill, not epochs, so they also catch an
 epoch that is copied wrongly. The walker checker got ``a_fill_not_old`` and
-``a_wc_fill_not_old`` for this purpose. Property 5 has no checker of its own,
-because the one-row page TLB exists only in the harness. In simulation the
-closest check is the top-level rule that no response uses an entry that a
-completed shootdown covered.
+``a_wc_fill_not_old`` for this purpose.
+
+Property 5 runs in simulation over the real page TLB, in
+``cpt_fill_race_checker``, which is bound to ``cpt_top`` and so runs in every
+top-level test. It keeps a ghost flag per walk attempt (set by a bump while the
+attempt is live), one for the queued fill, and one per SRAM row of each way and
+per 1 GiB entry. An entry's flag is written whenever the page TLB writes that
+row or entry, and is set if the data comes from an attempt that was live at a
+bump, or if the write happens in a bump cycle. ``a_done_row_clean`` requires
+that no valid entry carries the flag in the cycle a command is done, and
+``a_row_fill_fresh`` that no fill handshake offers such data. The entry flags
+follow the array writes, not the handshake, so a page TLB that writes data the
+walker has withdrawn is caught as well.
 
 The ``fill_race`` harness joins the walker harness (with its rules and
 assertions), the shootdown engine and a one-row page TLB. Every command
@@ -130,6 +139,14 @@ a hold that ends early, and an engine that skips its apply step). Every fault
 failed its proof, all with a counterexample except the missing page-TLB done
 in ``fill_race``, where the induction step no longer closes.
 
+The simulation checker of property 5 was run on two deliberate faults in a
+copy of the RTL, with the top-level tests ``walk_race`` and
+``shootdown_random`` (seed 1). A page TLB that writes its fill slot even when
+the walker has withdrawn the fill fired ``a_done_row_clean`` in both tests and
+nothing else, since no response went wrong. A fill queue that offers stale
+fills fired ``a_row_fill_fresh`` together with the walker checker's
+``a_fill_epoch``.
+
 What the proofs leave out
 -------------------------
 
@@ -139,6 +156,8 @@ What the proofs leave out
 * The lookup front end. ``lookup_sd_idle`` and ``lookup_sd_resp_pending`` are
   free inputs, so the proofs rely on the lookup checker for their meaning.
 * The real page TLB, the 1 GiB array and the range TLB. The one-row stand-in
-  drops its entry on every command, so the match rules are not checked.
+  drops its entry on every command, so the match rules are not checked. The
+  simulation checker of property 5 covers the real page TLB and 1 GiB array,
+  but not the range TLB.
 * Range-walker fills, the ring node and the L1 TLBs.
 * Epoch wrap, which the input rules exclude.

@@ -14,7 +14,6 @@ Features and checks not done
 
 - ``make pnr`` does not exist. No layout, no routed-netlist equivalence check and no gate-level simulation has been run.
 - A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
-- The pipeline model's counterexample cases (``dv/tests/cases/model_pipe_*``) are exercised by the top-level ``walk_race`` test, which issues commands at random points of walks many times, not replayed cycle by cycle. The ring model's cases are replayed in ``dv/unit/ring`` and in the 16-node ring tests.
 
 Weaknesses found by review and tests
 -------------------------------------

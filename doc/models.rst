@@ -246,6 +246,34 @@ model, because step 3 starts after the bump cycle and invalidates the entry
 again. It does break the stated invariant, and a page-TLB scan that has already
 passed the fill's row would miss it.
 
+Each case is replayed by a top-level test named after it, with ``replay_`` in
+place of ``model_pipe_`` (the tasks are in ``dv/tb/tb_replay.svh``). The walk
+caches are warmed first, so the walk reads only its leaf, and the case's
+cycles are counted from the first request, with the leaf read placed on the
+case's cycle 5. The RTL pipeline is deeper than the model's, so the internal
+event of each case is reached by sweeping one stimulus (the command, or the
+second request) over a window, and the testbench counts the iterations in
+which it really happened:
+
+* ``bump_vs_fill``: the walk's fill is queued and current in the bump cycle,
+  and is not offered.
+* ``join_answering_walk``: a miss for the page reaches the walker in the cycle
+  the walk answers, and later reads the leaf with a walk of its own.
+* ``mark_vs_answer``: the bump marks the walk in the cycle its answer is due,
+  the walk does not answer and reads the leaf again. In the RTL the answer is
+  due in the cycle the leaf returns, so other walks cannot delay it as in the
+  model. The leaf read takes eight cycles instead, and the memory answers it
+  with the data it held when the address was accepted, which is the old PTE.
+* ``pre_bump_response``: an old response for the page waits on the L1 port in
+  the bump cycle.
+
+A replay fails if its coincidence never happened. Every response for the page
+is compared with the reference model's translation of memory as it is at that
+time, and one accepted once the L1 invalidate has been raised must be the new
+one. The order of the L1 invalidate, the last acknowledge and the done is
+checked as well, and each iteration ends with a request that must translate to
+the new PTE.
+
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

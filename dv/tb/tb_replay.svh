@@ -183,6 +183,7 @@
   // caches, quiet ports and reads of a fixed latency
   task automatic replay_begin(replay_case_e which, int unsigned latency = 1);
     longint unsigned neighbour;
+    l1_req_t request;
     wait_idle();
     wait_commands();
     replay_case = which;
@@ -190,7 +191,8 @@
     neighbour = vpn_of(110 + replay_iteration / 256, 2 * (replay_iteration % 256), 40, 3);
     replay_iteration++;
     replay_page = PN_W'(replay_vpn[VPN_W-1:0]);
-    replay_va_page = make_req(replay_vpn, ACCESS_LOAD, PRIV_S).va_page;
+    request = make_req(replay_vpn, ACCESS_LOAD, PRIV_S);
+    replay_va_page = request.va_page;
     write_pte(root_a, replay_vpn, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
     write_pte(root_a, neighbour, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
     replay_leaf = pte_address(root_a, replay_vpn, 0);
@@ -272,7 +274,9 @@
     replay_active = 0;
     if (replay_ar_at < 0) fail("replay: calibration request read no leaf");
     replay_ar_delay = int'(replay_ar_at - longint'(replay_t0));
-    if (replay_ar_delay < 4) fail($sformatf("replay: leaf read in cycle %0d, before the case's cycle 4", replay_ar_delay));
+    if (replay_ar_delay < 5) begin
+      fail($sformatf("replay: leaf read in cycle %0d, too early for the case's cycles", replay_ar_delay));
+    end
     if (u_axi.reads - reads_before != 1) begin
       fail($sformatf("replay: %0d reads for a walk whose upper levels are cached",
                      u_axi.reads - reads_before));
@@ -289,7 +293,7 @@
   // command and the second request are swept together.
   task automatic test_replay_bump_vs_fill();
     replay_setup();
-    for (int offset = -6; offset <= 12; offset++) begin
+    for (int offset = 0; offset <= 16; offset++) begin
       replay_begin(REPLAY_BUMP_VS_FILL);
       fork
         begin
@@ -312,7 +316,7 @@
   // second request, with the command, is swept.
   task automatic test_replay_join_answering_walk();
     replay_setup();
-    for (int offset = -4; offset <= 14; offset++) begin
+    for (int offset = 0; offset <= 18; offset++) begin
       replay_begin(REPLAY_JOIN_ANSWERING_WALK);
       fork
         begin

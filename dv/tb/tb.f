@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/cpt_top.f
 -f rtl/cpt_checkers.f
 dv/tb/tb_pkg.sv

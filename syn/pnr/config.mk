@@ -26,6 +26,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The platform file sets this variable after ours, hence the override.
 override export DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
+# Pins on two layers each way, because the smaller units have more port bits
+# than one layer's tracks around their core
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1

@@ -175,7 +175,7 @@ selects Sv48 (Sv48x4 for hgatp), the two ASIDs, the VMID, the three root PPNs
 samples the inputs every cycle. When the sample differs from the snapshot, it
 stops accepting requests and loads the new snapshot only once no slot is busy,
 the pipeline is empty, the walker has no walk and its fill queue is empty,
-and the range walker is idle. Lookups, walks, restarts and range searches therefore never mix two
+the range walker is idle and no shootdown holds the front end. Lookups, walks, restarts and range searches therefore never mix two
 contexts.
 
 For example, the kernel writes satp while slot 5 waits for a walk. The front
@@ -199,12 +199,11 @@ context.
 The current matches are kept as two registered masks. An allocation updates
 them for the entry it writes, and after a snapshot load one bank of
 comparators recomputes them in the next cycle, in time for a request accepted
-in that cycle. The same bank matches a shootdown's ASID and VMID in the bump
-cycle, the only cycle in which the engine samples the result. When a bump
-falls in the recompute cycle, the bump takes the bank and the recompute
-follows one cycle later. The shootdown holds the front end then, so no
-request reads the stale indices, and the table makes no allocation of its own
-in that cycle. Evicting a valid entry invalidates every flop entry
+in that cycle. In every other cycle the same bank matches the shootdown
+command's ASID and VMID, which the engine samples in its bump cycle. The front
+end loads no snapshot while a shootdown holds it, and a bump comes at least
+three cycles after the hold starts, so a bump never falls in a recompute
+cycle. Evicting a valid entry invalidates every flop entry
 with that index in the same cycle, except one being filled with it. Walks
 carry full ASID and VMID and resolve the index only when they fill, so an
 index is never reused under a walk in flight. The page TLB keeps full ASID and

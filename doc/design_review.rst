@@ -419,12 +419,14 @@ models run under ``make model``, outside CI.
      - Context table with registered current masks and one comparator bank
        shared with the shootdown match. Checked: mask upkeep on allocation
        (a victim is never current), the V=0 compare without VMID, duplicate
-       entries, a bump in the recompute cycle after a load (recompute one
-       cycle later, front end still held), an allocation in the load cycle
-       and in the recompute cycle. No fault found.
+       entries, a bump in the recompute cycle after a load, an allocation in
+       the load cycle and in the recompute cycle. No fault found.
      - none
-     - None needed.
+     - None needed. Synthesis then showed the bump selecting the compare
+       operands to be too slow, so the front end now loads no snapshot while
+       a shootdown holds it, and a bump can no longer meet the recompute.
      - Context-table checker (``a_current_valid``, ``a_current_index``,
-       ``a_current_vm_mask``, ``a_host_vmid``, ``a_alloc_current``) and
-       ``dv/unit/lookup`` (bumps in the recompute cycle), top-level
-       ``context_switch`` and ``fence_kinds``.
+       ``a_current_vm_mask``, ``a_host_vmid``, ``a_alloc_current``), lookup
+       checker ``a_snapshot_quiet``, ``dv/unit/lookup`` (shootdown matches
+       checked outside the recompute cycle), top-level ``context_switch``
+       and ``fence_kinds``.

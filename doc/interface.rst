@@ -410,7 +410,7 @@ The page size in a response is the smaller of the two stages' leaf sizes, capped
 Context snapshot
 ~~~~~~~~~~~~~~~~
 
-Lookups, walks, restarts, fills and range searches all use one registered snapshot of ``ctx``. The snapshot holds only what the block reads: for satp and vsatp whether MODE is Sv48, the ASID and the PPN, for hgatp whether MODE is Sv48x4, the VMID and PPN bits 43:2, and the three range-table roots. Every other MODE value translates as Bare. The block samples ``ctx`` every cycle. When the sample differs from the snapshot in any of these, the block stops accepting requests, lets every accepted request, walk, fill and range search finish with the old snapshot, and then loads the new one. A request accepted in cycle n is therefore translated with the context that was on ``ctx`` in cycle n-1. Changes of satp.ASID and of the modes take effect this way without a fence, as the RISC-V specification requires.
+Lookups, walks, restarts, fills and range searches all use one registered snapshot of ``ctx``. The snapshot holds only what the block reads: for satp and vsatp whether MODE is Sv48, the ASID and the PPN, for hgatp whether MODE is Sv48x4, the VMID and PPN bits 43:2, and the three range-table roots. Every other MODE value translates as Bare. The block samples ``ctx`` every cycle. When the sample differs from the snapshot in any of these, the block stops accepting requests, lets every accepted request, walk, fill and range search finish with the old snapshot, waits for a shootdown in progress to complete, and then loads the new one. A request accepted in cycle n is therefore translated with the context that was on ``ctx`` in cycle n-1. Changes of satp.ASID and of the modes take effect this way without a fence, as the RISC-V specification requires.
 
 Page walks
 ----------

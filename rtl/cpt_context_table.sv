@@ -2,11 +2,11 @@
 //
 // Eight entries of {V, ASID, VMID} stand in for full contexts in the flop arrays.
 // The two current contexts of the snapshot are kept as registered masks, which
-// one bank of comparators recomputes after a snapshot load, and which every
-// allocation updates. The same bank matches a shootdown's ASID and VMID in the
-// bump cycle, which wins when both fall in one cycle. An allocation always
-// writes a current context: a fill's own, or a missing one of an active mode
-// that the table allocates itself in a cycle without a fill.
+// one bank of comparators recomputes in the cycle after a snapshot load, and
+// which every allocation updates. In every other cycle the same bank matches
+// the shootdown command's ASID and VMID. An allocation always writes a current
+// context: a fill's own, or a missing one of an active mode that the table
+// allocates itself in a cycle without a fill.
 
 module cpt_context_table
   import cpt_pkg::*;
@@ -37,8 +37,8 @@ module cpt_context_table
     output logic [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
 
     // The command's pages select entries elsewhere, never contexts. The match
-    // vectors are valid in the bump cycle only.
-    input  logic               sd_ctx_bump,
+    // vectors are not valid in the cycle after a snapshot load, which is never
+    // a bump cycle, because the front end loads no snapshot while it is held.
     /* verilator lint_off UNUSEDSIGNAL */
     input  cmd_t               sd_ctx_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -72,9 +72,7 @@ module cpt_context_table
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match;
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_vm_match;
   logic [NUM_CTX-1:0] current_any;
-  logic recompute_pending_q;
-  logic recompute;
-  logic masks_stale;
+  logic recompute_q;
   logic [ASID_W-1:0] asid_operand;
   logic [VMID_W-1:0] vmid_operand;
   logic [NUM_CTX-1:0] asid_equal;
@@ -109,24 +107,19 @@ module cpt_context_table
     };
   end
 
-  // Recompute after a load. A bump in that cycle takes the comparators, and
-  // the recompute follows in the next cycle, while the shootdown still holds
-  // the front end.
+  // Recompute in the cycle after a load, when the new snapshot is visible
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recompute_pending_q <= 1'b0;
+      recompute_q <= 1'b0;
     end else begin
-      recompute_pending_q <= lookup_snapshot_load || (recompute_pending_q && sd_ctx_bump);
+      recompute_q <= lookup_snapshot_load;
     end
   end
 
-  assign recompute = recompute_pending_q && !sd_ctx_bump;
-  assign masks_stale = recompute_pending_q && sd_ctx_bump;
-
   // Shared comparators. Entries with V=0 always have VMID 0, because only
   // current contexts are written.
-  assign asid_operand = sd_ctx_bump ? sd_ctx_cmd.asid : lookup_snapshot.satp.asid;
-  assign vmid_operand = sd_ctx_bump ? sd_ctx_cmd.vmid : lookup_snapshot.hgatp.vmid;
+  assign asid_operand = recompute_q ? lookup_snapshot.satp.asid : sd_ctx_cmd.asid;
+  assign vmid_operand = recompute_q ? lookup_snapshot.hgatp.vmid : sd_ctx_cmd.vmid;
 
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
@@ -139,7 +132,7 @@ module cpt_context_table
   // Current matches, from the registered masks or, when recomputed, the compare
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      if (recompute) begin
+      if (recompute_q) begin
         current_vm_match[0][i] = entry_valid_q[i] && !entry_q[i].virt;
         current_vm_match[1][i] = entry_valid_q[i] && entry_q[i].virt && vmid_equal[i];
         current_match[0][i] = current_vm_match[0][i] && asid_equal[i];
@@ -154,8 +147,7 @@ module cpt_context_table
     current_any = current_match[0] | current_match[1];
   end
 
-  // Own allocation of a missing current context, V=0 first, never from stale
-  // masks
+  // Own allocation of a missing current context, V=0 first
   assign current_active[0] = lookup_snapshot.satp.sv48;
   assign current_active[1] = lookup_snapshot.vsatp.sv48 || lookup_snapshot.hgatp.sv48;
 
@@ -165,7 +157,7 @@ module cpt_context_table
     end
   end
 
-  assign self_alloc = !alloc_valid && !masks_stale && (|current_missing);
+  assign self_alloc = !alloc_valid && (|current_missing);
   assign self_virt = !current_missing[0];
   assign alloc_any = alloc_valid || self_alloc;
 
@@ -238,7 +230,7 @@ module cpt_context_table
   // Registered masks and outputs, as the table will be after this cycle's
   // write. A written entry holds the current context of alloc_sel, so it
   // matches that V and not the other.
-  assign current_update = recompute || alloc_write;
+  assign current_update = recompute_q || alloc_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -284,8 +284,10 @@ module cpt_lookup
 
   assign pipeline_empty = !valid_s1_q && !valid_s2_q;
   assign context_settled = snapshot_valid_q && !ctx_changed_q;
+  // No load while a shootdown holds the front end, so that the context table's
+  // recompute after a load never meets the shootdown's bump cycle
   assign lookup_snapshot_load = lookup_active_q && !context_settled && (&slot_free) &&
-      pipeline_empty && walker_lookup_idle && rwalk_lookup_idle;
+      pipeline_empty && walker_lookup_idle && rwalk_lookup_idle && !sd_lookup_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -254,7 +254,6 @@ module cpt_top
       .ctx_cur_valid       (ctx_cur_valid),
       .ctx_cur_idx         (ctx_cur_idx),
       .ctx_cur_vm_mask     (ctx_cur_vm_mask),
-      .sd_ctx_bump         (sd_walker_bump),
       .sd_ctx_cmd          (sd_ctx_cmd),
       .ctx_sd_match        (ctx_sd_match),
       .ctx_sd_vm_match     (ctx_sd_vm_match)

@@ -27,7 +27,6 @@ module cpt_context_table_checker
     input logic [1:0][  CTX_W-1:0] ctx_cur_idx,
     input logic [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
 
-    input logic               sd_ctx_bump,
     input logic [NUM_CTX-1:0] entry_valid_q,
     input logic [NUM_CTX-1:0][ASID_W+VMID_W:0] entry_q
 );
@@ -67,7 +66,6 @@ module cpt_context_table_checker
   logic [1:0] current_active;
   logic [1:0] current_missing;
   logic recompute_due_q;
-  logic stale;
 
   always_comb begin
     current_key[0] = {1'b0, lookup_snapshot.satp.asid, VMID_W'(0)};
@@ -119,23 +117,19 @@ module cpt_context_table_checker
       ctx_evict_idx == ctx_alloc_idx)
   else note_failure("a_evict_needed");
 
-  // The current masks are recomputed in the first cycle after a load without
-  // a bump
+  // The current masks are recomputed in the cycle after a load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       recompute_due_q <= 1'b0;
     end else begin
-      recompute_due_q <= lookup_snapshot_load || (recompute_due_q && sd_ctx_bump);
+      recompute_due_q <= lookup_snapshot_load;
     end
   end
 
-  assign stale = recompute_due_q && sd_ctx_bump;
-
-  // A fill's context is the current context of its V, and no fill meets
-  // masks that wait for their recompute
+  // A fill's context is the current context of its V
   a_alloc_current :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      alloc_valid |-> alloc_key == current_key[alloc_virt] && !stale)
+      alloc_valid |-> alloc_key == current_key[alloc_virt])
   else note_failure("a_alloc_current");
 
   // Entries of V=0 hold VMID 0, which the V=0 compare leaves out
@@ -149,7 +143,7 @@ module cpt_context_table_checker
   for (genvar v = 0; v < 2; v++) begin : g_own_alloc
     a_own_alloc :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-        !alloc_valid && !stale && current_missing[v] && (v == 0 || !current_missing[0]) |=>
+        !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
         !$stable(
         lookup_snapshot
     ) || |current_match[v])
@@ -158,7 +152,7 @@ module cpt_context_table_checker
 
   a_own_alloc_quiet :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-      !alloc_valid && (current_missing == '0 || stale) |=> $stable(
+      !alloc_valid && current_missing == '0 |=> $stable(
       entry_valid_q
   ))
   else note_failure("a_own_alloc_quiet");

@@ -270,7 +270,8 @@ module cpt_lookup_checker
   a_snapshot_quiet :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |->
-      !(|slot_busy) && !valid_s1_q && !valid_s2_q && walker_lookup_idle && rwalk_lookup_idle)
+      !(|slot_busy) && !valid_s1_q && !valid_s2_q && walker_lookup_idle && rwalk_lookup_idle &&
+      !sd_lookup_hold)
   else note_failure("a_snapshot_quiet");
 
   a_snapshot_loaded :

@@ -67,7 +67,6 @@ module tb_lookup;
   logic         [          1:0][  CTX_W-1:0] ctx_cur_idx;
   logic         [          1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
   cmd_t                                      sd_ctx_cmd;
-  logic                                      sd_ctx_bump;
   logic         [  NUM_CTX-1:0]              ctx_sd_match;
   logic         [  NUM_CTX-1:0]              ctx_sd_vm_match;
 
@@ -121,7 +120,6 @@ module tb_lookup;
       .ctx_cur_valid       (ctx_cur_valid),
       .ctx_cur_idx         (ctx_cur_idx),
       .ctx_cur_vm_mask     (ctx_cur_vm_mask),
-      .sd_ctx_bump         (sd_ctx_bump),
       .sd_ctx_cmd          (sd_ctx_cmd),
       .ctx_sd_match        (ctx_sd_match),
       .ctx_sd_vm_match     (ctx_sd_vm_match)
@@ -472,12 +470,10 @@ module tb_lookup;
   bit accept_prev;
   bit accept_prev2;
   bit load_prev;
-  // The table recomputes its current contexts in the first cycle after a load
-  // that has no bump
+  // The table recomputes its current contexts in the cycle after a load, and
+  // its shootdown match is valid in every other cycle
   bit recompute_due;
-  int bump_gap;
-  int count_bump;
-  int count_bump_recompute;
+  int count_sd_match_check;
   bit resp_hold_prev[NUM_PORTS];
   l1_resp_t resp_prev[NUM_PORTS];
   int last_join_size;
@@ -683,7 +679,6 @@ module tb_lookup;
       ptlb_lookup_hit_s2 <= 1'b0;
       rtlb_lookup_hit_s2 <= 1'b0;
       alloc_valid <= 1'b0;
-      sd_ctx_bump <= 1'b0;
       ctx_prev = ctx_in;
     end else begin
       accept_now = 0;
@@ -777,7 +772,7 @@ module tb_lookup;
 
       load_expect = cycles_out_of_reset >= 1 &&
           !(snapshot_valid_model && model_read(ctx_prev) == snapshot_model) && outstanding() == 0 &&
-          walker_lookup_idle && rwalk_lookup_idle;
+          walker_lookup_idle && rwalk_lookup_idle && !sd_lookup_hold;
       if (lookup_snapshot_load !== load_expect) begin
         fail($sformatf("snapshot load %0b, expected %0b", lookup_snapshot_load, load_expect));
       end
@@ -1010,7 +1005,7 @@ module tb_lookup;
         bit own_alloc;
         alloc_key = {alloc_virt, alloc_asid, alloc_vmid};
         own_alloc = 0;
-        if (!alloc_valid && !(recompute_due && sd_ctx_bump)) begin
+        if (!alloc_valid) begin
           // Without a fill's allocation, the table allocates a missing current
           // context of an active mode itself, V=0 first
           for (int v = 1; v >= 0; v--) begin
@@ -1051,13 +1046,14 @@ module tb_lookup;
               default: ;
             endcase
           end
-          if (sd_ctx_bump &&
+          if (!recompute_due &&
               (ctx_sd_match[i] !== match_expect || ctx_sd_vm_match[i] !== vm_expect)) begin
             fail($sformatf("shootdown context match of entry %0d", i));
           end
         end
-        if (sd_ctx_bump) count_bump++;
-        if (sd_ctx_bump && recompute_due) count_bump_recompute++;
+        if (!recompute_due && sd_ctx_cmd.op inside {OP_INV_RANGE, OP_INV_ASID}) begin
+          count_sd_match_check++;
+        end
         if (!recompute_due) begin
           for (int v = 0; v < 2; v++) begin
             int index;
@@ -1147,7 +1143,7 @@ module tb_lookup;
       end
       if (cycles_out_of_reset <= 1 && ctx_in != ctx_prev) count_reset_change++;
       load_prev = lookup_snapshot_load;
-      recompute_due = lookup_snapshot_load || (recompute_due && sd_ctx_bump);
+      recompute_due = lookup_snapshot_load;
       if (lookup_snapshot_load) begin
         snapshot_model = model_read(ctx_in);
         snapshot_valid_model = 1;
@@ -1221,22 +1217,16 @@ module tb_lookup;
             !walks[1].active && !walks[2].active && !walks[3].active;
       end
 
-      // Context table stimulus. A fill carries the current context of its V
-      // and never meets the recompute after a load. Bumps are at least three
-      // cycles apart, as the shootdown engine makes them.
+      // Context table stimulus. A fill carries the current context of its V.
       begin
         bit virt;
         logic [ASID_W+VMID_W:0] key;
-        bit bump_next;
         virt = chance(50);
         key = current_key(virt);
-        alloc_valid <= chance(alloc_rate) && !lookup_snapshot_load && !recompute_due;
+        alloc_valid <= chance(alloc_rate);
         alloc_virt <= virt;
         alloc_asid <= key[ASID_W+VMID_W-1:VMID_W];
         alloc_vmid <= key[VMID_W-1:0];
-        bump_next = bump_gap == 0 && chance(lookup_snapshot_load ? 50 : 10);
-        sd_ctx_bump <= bump_next;
-        bump_gap = bump_next ? 2 : (bump_gap > 0 ? bump_gap - 1 : 0);
       end
       begin
         cmd_t command;
@@ -1686,8 +1676,6 @@ module tb_lookup;
     alloc_asid = '0;
     alloc_vmid = '0;
     sd_ctx_cmd = '0;
-    sd_ctx_bump = 1'b0;
-    bump_gap = 0;
     // Reset falls after time 0 so that every flop sees the edge, also when the
     // simulator starts registers from random values
     rst_n = 1'b1;
@@ -1724,14 +1712,13 @@ module tb_lookup;
              count_load_change, count_revert_load, count_revert_wait);
     $display("changes in the first two cycles out of reset %0d", count_reset_change);
     $display("shootdown pages through the key register %0d", count_key_load);
-    $display("bumps %0d, of them in the recompute cycle after a load %0d", count_bump,
-             count_bump_recompute);
+    $display("shootdown context matches checked %0d", count_sd_match_check);
     if (count_range_hit == 0 || count_page_hit == 0 || count_hit_fault == 0 ||
         count_gstage_to_walker == 0 || count_join == 0 || count_late_response == 0 ||
         count_evict == 0 || count_both_valid == 0 || count_context_wait == 0 ||
         count_out_of_order == 0 || count_held == 0 || count_first_cycle_request == 0 ||
         count_load_change == 0 || count_revert_load == 0 || count_revert_wait == 0 ||
-        count_reset_change == 0 || count_key_load == 0 || count_bump_recompute == 0) begin
+        count_reset_change == 0 || count_key_load == 0 || count_sd_match_check == 0) begin
       fail("a feature of the front end was never exercised");
     end
     if (outstanding() != 0) fail("requests left outstanding at the end");

@@ -134,6 +134,27 @@ module cpt_lookup
     return oldest;
   endfunction
 
+  // One-hot read of the slot payloads and tags
+  function automatic slot_payload_t payload_pick(input logic [NUM_SLOTS-1:0] pick,
+                                                 input slot_payload_t [NUM_SLOTS-1:0] payloads);
+    slot_payload_t picked;
+    picked = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      picked |= payloads[i] & {PAYLOAD_W{pick[i]}};
+    end
+    return picked;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] tag_pick(input logic [NUM_SLOTS-1:0] pick,
+                                                input logic [NUM_SLOTS-1:0][TAG_W-1:0] tags);
+    logic [TAG_W-1:0] picked;
+    picked = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      picked |= tags[i] & {TAG_W{pick[i]}};
+    end
+    return picked;
+  endfunction
+
   function automatic logic [SLOT_W-1:0] slot_index(input logic [NUM_SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -235,13 +256,12 @@ module cpt_lookup
 
   // Response registers
   logic [NUM_PORTS-1:0] resp_valid_q;
-  logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q;
+  logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q;
   logic [NUM_PORTS-1:0] resp_free;
   logic [NUM_PORTS-1:0] resp_done;
   logic [NUM_PORTS-1:0] resp_load_pipe;
   logic [NUM_PORTS-1:0] resp_load_slot;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_oldest;
-  logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_oldest_slot;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_send;
   logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_release;
 
@@ -533,13 +553,11 @@ module cpt_lookup
       resp_free[p] = !resp_valid_q[p] || l1_resp_ready[p];
       resp_done[p] = resp_valid_q[p] && l1_resp_ready[p];
       resp_oldest[p] = oldest_slot(slot_waiting & port_slots[p], slot_older);
-      resp_oldest_slot[p] = slot_index(resp_oldest[p]);
       resp_load_pipe[p] = answer_s2 && port_s2_q == PORT_W'(p) && resp_free[p];
       resp_load_slot[p] = !(answer_s2 && port_s2_q == PORT_W'(p)) && resp_free[p] &&
           (|resp_oldest[p]);
       resp_send[p] = resp_load_slot[p] ? resp_oldest[p] : '0;
-      resp_release[p] = '0;
-      resp_release[p][resp_slot_q[p]] = resp_done[p];
+      resp_release[p] = resp_done[p] ? resp_pick_q[p] : '0;
     end
   end
 
@@ -552,16 +570,17 @@ module cpt_lookup
       end
     end
 
+    // The register names its slot one-hot, which makes the read an AND-OR
     always_ff @(posedge clk) begin
       if (resp_load_pipe[p]) begin
-        resp_slot_q[p] <= slot_s2_q;
+        resp_pick_q[p] <= NUM_SLOTS'(1) << slot_s2_q;
       end else if (resp_load_slot[p]) begin
-        resp_slot_q[p] <= resp_oldest_slot[p];
+        resp_pick_q[p] <= resp_oldest[p];
       end
     end
 
     assign l1_resp[p] = port_response(
-        slot_tag_q[resp_slot_q[p]], slot_resp_t'(slot_payload_q[resp_slot_q[p]])
+        tag_pick(resp_pick_q[p], slot_tag_q), slot_resp_t'(payload_pick(resp_pick_q[p], slot_payload_q))
     );
   end
 

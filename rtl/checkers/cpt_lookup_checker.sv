@@ -42,7 +42,7 @@ module cpt_lookup_checker
     input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
     input logic [NUM_SLOTS-1:0] slot_alloc,
     input logic [NUM_SLOTS-1:0] slot_port_q,
-    input logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q,
+    input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q,
     input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
     input logic                 sd_lookup_key_load
 );
@@ -92,9 +92,20 @@ module cpt_lookup_checker
   logic [NUM_SLOTS-1:0] owed_q;
   logic [NUM_SLOTS-1:0][TAG_W-1:0] owed_tag_q;
   logic [NUM_SLOTS-1:0] released;
+  logic [NUM_PORTS-1:0][SLOT_W-1:0] resp_slot_q;
 
   assign accept = l1_req_valid & l1_req_ready;
   assign resp_done = l1_resp_valid & l1_resp_ready;
+
+  // Slot named by each response register
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      resp_slot_q[p] = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (resp_pick_q[p][i]) resp_slot_q[p] = SLOT_W'(i);
+      end
+    end
+  end
 
   always_comb begin
     slot_in_resp_reg = '0;
@@ -162,6 +173,12 @@ module cpt_lookup_checker
         l1_resp[p]
     ))
     else note_failure("a_resp_stable");
+
+    // The response register names exactly one slot while valid
+    a_resp_pick :
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+        l1_resp_valid[p] |-> $onehot(resp_pick_q[p]))
+    else note_failure("a_resp_pick");
 
     // The response register holds a sending slot of its own port
     a_resp_slot :

@@ -8,6 +8,7 @@ Targets missed
 
 - The cell target is missed. ``make synth`` (slow corner, RVT) gives 46,713 standard cells for the whole block against 38,000. The largest items are the range TLB (about 10,000, with 4,320 entry flops and 64 comparators), the 1,024 page-TLB valid flops, each with its own enable so no clock gate applies, the two walk caches (about 8,400 together), and the lookup slots. Two measured savings are already in (the sampled context copy in the front end and the walk caches' duplicate-check comparators, about 5,000 cells together). The next candidates are keeping the page-TLB valid bits in the spare bits of the SRAM rows with a generation tag (about 6,000, but scans then write the SRAM, which costs shootdown cycles, so it needs a design review first), one walk cache shared by both stages (about 2,500, with the reads-per-walk figure to be measured again) and the range TLB's offsets and permissions in a register file (about 2,400, at one more cycle per range hit).
 - The clock is not met before layout. ``make synth`` reports 620 endpoints that miss 1,739 ps in its static report without buffering, and its own layout estimate misses by 18 ps. The worst are the range walker's result and node-translation registers (up to 438 ps short, through its 44-bit node-address add and the bound compare in one cycle), the page walker's G-stage walk-cache lookup (209 ps, from the walk select through ``step_gpa`` into the cache compare), the range TLB's stage-1 compare and select (146 ps, from the shootdown's compare-input select), the ring node's hold register (57 ps) and the page TLB's valid bits (55 ps). These paths still have to be pipelined in the RTL, and no layout has been run.
+- The front end's ``cpt_lookup`` measures 4,796 cells in ``make synth SYNTH_KEEP="..."`` with every unit kept, against the 4,200 it was given of the block's cell budget (``cpt_context_table`` measures 1,343 against 1,500). Measured by removing each part from a scratch copy, the largest remaining items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900), the 332-bit snapshot with its change compare (about 440 for the compare) and the clearing of faulted fields at the ports (about 160). Each is needed by the interface or by the per-slot permission check, so no further saving was found without a change of behaviour.
 
 Features and checks not done
 ----------------------------

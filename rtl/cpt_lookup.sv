@@ -688,7 +688,7 @@ module cpt_lookup
         end
       endcase
 
-      // Own permission check of a walking slot, DR-3
+      // Each walking slot checks the answer against its own request
       result = check_result(
           slot_miss_q[i].xlate,
           walk_answer_q.fault_early,

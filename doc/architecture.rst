@@ -174,9 +174,9 @@ selects Sv48 (Sv48x4 for hgatp), the two ASIDs, the VMID, the three root PPNs
 (hgatp without its bits 1:0) and the three range-table roots. The front end
 samples the inputs every cycle. When the sample differs from the snapshot, it
 stops accepting requests and loads the new snapshot only once no slot is busy,
-the pipeline is empty, the walker has no walk and its fill queue is empty,
-the range walker is idle and no shootdown holds the front end. Lookups, walks, restarts and range searches therefore never mix two
-contexts.
+the pipeline is empty, the walker has no walk and its fill queue is empty, the
+range walker is idle and no shootdown holds the front end. Lookups, walks,
+restarts and range searches therefore never mix two contexts.
 
 For example, the kernel writes satp while slot 5 waits for a walk. The front
 end stops accepting in the next cycle. The walk answers, its fill is written,
@@ -203,8 +203,10 @@ in that cycle. In every other cycle the same bank matches the shootdown
 command's ASID and VMID, which the engine samples in its bump cycle. The front
 end loads no snapshot while a shootdown holds it, and a bump comes at least
 three cycles after the hold starts, so a bump never falls in a recompute
-cycle. Evicting a valid entry invalidates every flop entry
-with that index in the same cycle, except one being filled with it. Walks
+cycle.
+
+Evicting a valid entry invalidates every flop entry with that index in the
+same cycle, except one being filled with it. Walks
 carry full ASID and VMID and resolve the index only when they fill, so an
 index is never reused under a walk in flight. The page TLB keeps full ASID and
 VMID in its SRAM entries. For a shootdown the table turns the command's ASID

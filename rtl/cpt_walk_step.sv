@@ -65,6 +65,7 @@ module cpt_walk_step
   logic misaligned;
   logic pointer_bad;
   logic malformed;
+  logic pte_good;
   logic [LEVEL_W-1:0] level;
   logic [LEVEL_W-1:0] next_level;
   logic [PN_W-1:0] level_page;
@@ -136,7 +137,10 @@ module cpt_walk_step
 
   assign size_mask = level_mask(LEVEL_W'(fill_size));
 
-  // Next position
+  // Next position. The position is written only with a read to issue, so the
+  // PTE checks gate the issue alone and stay off the position multiplexers.
+  assign pte_good = !pte_err && !malformed;
+
   always_comb begin
     step_issue = 1'b0;
     step_probe_s1 = 1'b0;
@@ -180,44 +184,42 @@ module cpt_walk_step
           step_pte_addr = {walk_s1_root_ppn, vpn_part(walk_page, ROOT_LEVEL), PTE_OFFSET_W'(0)};
         end
       endcase
-    end else if (!pte_err && !malformed) begin
-      if (walk_g_active) begin
-        if (!leaf) begin
-          // Next G-stage level
-          step_issue = 1'b1;
-        end else if (walk_implicit && !implicit_denied) begin
-          // VS table found: read its PTE at the host address
-          step_issue = 1'b1;
-          step_g_active = 1'b0;
-          step_pte_addr = {leaf_ppn, vpn_part(walk_page, walk_s1_level), PTE_OFFSET_W'(0)};
-        end
-      end else if (!leaf) begin
-        step_s1_level = next_level;
-        if (nested) begin
-          // Translate the next VS table address through the G stage
-          step_issue = !gpa_too_wide;
-          step_probe_g = 1'b1;
-          step_g_active = 1'b1;
-          step_g_level = ROOT_LEVEL;
-          step_gpa = pte.ppn[PN_W-1:0];
-          step_implicit = 1'b1;
-          step_pte_addr = g_root_addr(walk_g_root_high, pte.ppn[PN_W-1-:G_ROOT_INDEX_W]);
-        end else begin
-          step_issue = 1'b1;
-          step_g_level = walk_g_level;
-          step_pte_addr = {pte.ppn, vpn_part(walk_page, next_level), PTE_OFFSET_W'(0)};
-        end
-      end else if (nested) begin
-        // VS leaf: translate the final GPA
-        step_issue = !gpa_too_wide;
+    end else if (walk_g_active) begin
+      if (!leaf) begin
+        // Next G-stage level
+        step_issue = pte_good;
+      end else if (walk_implicit) begin
+        // VS table found: read its PTE at the host address
+        step_issue = pte_good & !implicit_denied;
+        step_g_active = 1'b0;
+        step_pte_addr = {leaf_ppn, vpn_part(walk_page, walk_s1_level), PTE_OFFSET_W'(0)};
+      end
+    end else if (!leaf) begin
+      step_s1_level = next_level;
+      if (nested) begin
+        // Translate the next VS table address through the G stage
+        step_issue = pte_good & !gpa_too_wide;
         step_probe_g = 1'b1;
         step_g_active = 1'b1;
         step_g_level = ROOT_LEVEL;
-        step_gpa = leaf_ppn[PN_W-1:0];
-        step_implicit = 1'b0;
-        step_s1_perm = pte.perm;
-        step_pte_addr = g_root_addr(walk_g_root_high, leaf_ppn[PN_W-1-:G_ROOT_INDEX_W]);
+        step_gpa = pte.ppn[PN_W-1:0];
+        step_implicit = 1'b1;
+        step_pte_addr = g_root_addr(walk_g_root_high, pte.ppn[PN_W-1-:G_ROOT_INDEX_W]);
+      end else begin
+        step_issue = pte_good;
+        step_g_level = walk_g_level;
+        step_pte_addr = {pte.ppn, vpn_part(walk_page, next_level), PTE_OFFSET_W'(0)};
       end
+    end else if (nested) begin
+      // VS leaf: translate the final GPA
+      step_issue = pte_good & !gpa_too_wide;
+      step_probe_g = 1'b1;
+      step_g_active = 1'b1;
+      step_g_level = ROOT_LEVEL;
+      step_gpa = leaf_ppn[PN_W-1:0];
+      step_implicit = 1'b0;
+      step_s1_perm = pte.perm;
+      step_pte_addr = g_root_addr(walk_g_root_high, leaf_ppn[PN_W-1-:G_ROOT_INDEX_W]);
     end
   end
 
@@ -321,27 +323,26 @@ module cpt_walk_step
   // L-1. A G-stage entry holds a pointer, or a leaf that served a VS table read.
   always_comb begin
     step_s1_cache_fill = 1'b0;
-    step_s1_cache_level = walk_s1_level + 1'b1;
-    step_s1_cache_ppn = leaf_ppn;
     step_g_cache_fill = 1'b0;
-    step_g_cache_level = walk_g_level;
-    step_g_cache_ppn = pte.ppn;
-    step_g_cache_perm = '0;
-    if (!step_start && !pte_err && !malformed) begin
+    if (!step_start && pte_good) begin
       if (walk_g_active) begin
         if (!leaf) begin
           step_g_cache_fill = !step_from_cache;
         end else if (walk_implicit && !implicit_denied) begin
           step_g_cache_fill  = !step_from_cache;
-          step_g_cache_perm  = pte.perm;
           step_s1_cache_fill = walk_s1_level != ROOT_LEVEL;
         end
       end else if (!leaf && !nested) begin
-        step_s1_cache_fill  = 1'b1;
-        step_s1_cache_level = walk_s1_level;
-        step_s1_cache_ppn   = pte.ppn;
+        step_s1_cache_fill = 1'b1;
       end
     end
   end
+
+  // Payloads, which matter only with a fill
+  assign step_s1_cache_level = walk_g_active ? walk_s1_level + 1'b1 : walk_s1_level;
+  assign step_s1_cache_ppn = walk_g_active ? leaf_ppn : pte.ppn;
+  assign step_g_cache_level = walk_g_level;
+  assign step_g_cache_ppn = pte.ppn;
+  assign step_g_cache_perm = leaf ? pte.perm : '0;
 
 endmodule

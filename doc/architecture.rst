@@ -554,7 +554,7 @@ not exist yet, and the other rows are still the plan's estimates.
      - 16 x (about 270 + 3 flit cycles), about 4,370
    * - Reads per nested walk, random accesses in 1 GiB
      - 8
-     - Walk caches, about 5 or 6 expected
+     - Walk caches, 2.97 measured by ``make targets-nested``
 
 A command that finds the engine busy also waits for the command in progress.
 That wait is reported as its own figure and is not part of the 300 cycles.

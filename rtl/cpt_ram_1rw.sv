@@ -33,6 +33,8 @@ module cpt_ram_1rw #(
 
 `else
 
+  localparam int unsigned NOISE_WORDS = (WIDTH + 31) / 32;
+
   logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -41,10 +43,22 @@ module cpt_ram_1rw #(
     end
   end
 
-  // Read data holds until the next read
+  // Like the macro, an enabled cycle that is not a read leaves no good read
+  // data behind. We drive X, which a two-state simulator cannot hold, so the
+  // X is mixed with a fresh random value there.
+  function automatic logic [WIDTH-1:0] noise();
+    logic [NOISE_WORDS*32-1:0] words;
+    for (int i = 0; i < NOISE_WORDS; i++) begin
+      words[i*32+:32] = $urandom;
+    end
+    return {WIDTH{1'bx}} ^ words[WIDTH-1:0];
+  endfunction
+
   always_ff @(posedge clk) begin
     if (ce && !we) begin
       rdata <= mem_q[addr];
+    end else if (ce) begin
+      rdata <= noise();
     end
   end
 

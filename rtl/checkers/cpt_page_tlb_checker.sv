@@ -30,6 +30,8 @@ module cpt_page_tlb_checker
     input logic                    lookup_valid_s2,
     input logic [   PTLB_WAYS-1:0] way_hit,
     input logic [   PTLB_WAYS-1:0] way_mega,
+    input logic [   PTLB_WAYS-1:0] dedup_clear,
+    input logic [   PTLB_WAYS-1:0] inv_clear,
     input logic [GIGA_ENTRIES-1:0] giga_lookup_match
 );
 
@@ -125,6 +127,18 @@ module cpt_page_tlb_checker
   a_clears_never_meet :
   assert property (@(posedge clk) disable iff (!rst_n) !(dedup_valid && inv_compare));
 
+  // Stage 2 decides only on data read in the cycle before. The RAM model
+  // leaves X behind any other enabled cycle, so these fail in four-state runs
+  // if a decision ever rests on stale read data.
+  a_hit_from_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_s2 |-> !$isunknown(way_hit));
+
+  a_dedup_from_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) dedup_valid |-> !$isunknown(dedup_clear));
+
+  a_inv_from_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n) inv_compare |-> !$isunknown(inv_clear));
+
   // At most one hit per key
   a_one_small_hit :
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_s2 |-> $onehot0(
@@ -194,5 +208,7 @@ bind cpt_page_tlb cpt_page_tlb_checker u_checker (
     .lookup_valid_s2       (lookup_valid_s2_q),
     .way_hit               (way_hit),
     .way_mega              (way_mega),
+    .dedup_clear           (dedup_clear),
+    .inv_clear             (inv_clear),
     .giga_lookup_match     (u_giga.lookup_match)
 );

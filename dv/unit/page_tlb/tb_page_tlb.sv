@@ -816,14 +816,20 @@ module tb_page_tlb;
     wrap_ce <= 1'b0;
     tick();
     if (wrap_rdata !== 128'h1111) fail("RAM read");
+    tick(2);
+    if (wrap_rdata !== 128'h1111) fail("RAM read data not held over idle cycles");
+    // A write leaves the read data unknown, as the macro does: X in four
+    // states, a random value in two
     wrap_ce <= 1'b1;
     wrap_we <= 1'b1;
     wrap_addr <= 8'h12;
     wrap_wdata <= 128'h3333;
     tick();
     wrap_ce <= 1'b0;
-    tick(2);
-    if (wrap_rdata !== 128'h1111) fail("RAM read data not held over a write and idle cycles");
+    tick();
+    if (wrap_rdata === 128'h1111 || wrap_rdata === 128'h3333) begin
+      fail("RAM read data still good after a write");
+    end
     wrap_ce <= 1'b1;
     wrap_we <= 1'b0;
     tick();

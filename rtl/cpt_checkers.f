@@ -2,6 +2,7 @@ rtl/checkers/cpt_context_table_checker.sv
 rtl/checkers/cpt_lookup_checker.sv
 rtl/checkers/cpt_range_tlb_checker.sv
 rtl/checkers/cpt_page_tlb_checker.sv
+rtl/checkers/cpt_page_tlb_valid_checker.sv
 rtl/checkers/cpt_walk_cache_checker.sv
 rtl/checkers/cpt_page_walker_checker.sv
 rtl/checkers/cpt_axi_read_checker.sv

@@ -5,8 +5,9 @@
 // flops. A lookup reads all four ways in stage 1 and compares in stage 2,
 // next to the 1 GiB array, whose hit wins. Fills and invalidations borrow the
 // SRAM by holding the front end for a cycle first. A 4 KiB fill writes its
-// victim and reads the other three candidates in the same cycle, and any of
-// them holding the same key is dropped in the next cycle.
+// victim and reads the other three candidates in the same cycle. Valid bits
+// change only in stage 2: the victim's is set there, in the same write that
+// drops any other candidate holding the same key.
 
 module cpt_page_tlb
   import cpt_pkg::*;
@@ -52,6 +53,7 @@ module cpt_page_tlb
 );
 
   localparam int unsigned LARGE_WAY = PTLB_WAYS - 1;
+  localparam int unsigned SMALL_WAYS = PTLB_WAYS - 1;
   localparam int unsigned WAY_W = $clog2(PTLB_WAYS);
   localparam int unsigned MEGA_BITS = 9;
   localparam int unsigned ENTRY_W = $bits(ptlb_entry_t);
@@ -95,8 +97,6 @@ module cpt_page_tlb
     end
     return {tag, set};
   endfunction
-
-  logic        [PTLB_WAYS-1:0][PTLB_SETS-1:0] valid_q;
 
   // Invalidation sequencer
   logic                                       inv_idle;
@@ -250,7 +250,7 @@ module cpt_page_tlb
 
   for (genvar w = 0; w < PTLB_WAYS; w++) begin : g_way
     assign ram_addr[w] = way_set(w, read_page);
-    assign ram_we[w] = !inv_read && fill_sram && (fill_victim == WAY_W'(w));
+    assign ram_we[w] = fill_sram && (fill_victim == WAY_W'(w));
     assign ram_ce[w] = inv_read || lookup_read || (fill_sram && (!fill_large || (w == LARGE_WAY)));
     assign ram_wdata[w] = {PAD_W'(0), (w == LARGE_WAY) ? fill_entry_large : fill_entry};
 
@@ -273,20 +273,22 @@ module cpt_page_tlb
   logic                         lookup_valid_s2_q;
   logic                         dedup_valid_q;
   logic         [PTLB_WAYS-1:0] dedup_ways_q;
-  logic         [PTLB_WAYS-1:0] row_valid_q;
-  logic         [PTLB_WAYS-1:0] row_valid_d;
+  logic         [PTLB_WAYS-1:0] fill_set_q;
+  logic                         valid_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid_s2_q <= 1'b0;
       dedup_valid_q <= 1'b0;
       dedup_ways_q <= '0;
-      row_valid_q <= '0;
+      fill_set_q <= '0;
+      valid_write_q <= 1'b0;
     end else begin
-      row_valid_q <= row_valid_d;
       lookup_valid_s2_q <= lookup_read;
       dedup_valid_q <= fill_sram && !fill_large;
       dedup_ways_q <= ~(PTLB_WAYS'(1) << fill_victim);
+      fill_set_q <= ram_we;
+      valid_write_q <= fill_sram || inv_read;
     end
   end
 
@@ -322,7 +324,6 @@ module cpt_page_tlb
 
     assign way_entry[w] = ptlb_entry_t'(ram_rdata[w][ENTRY_W-1:0]);
     assign row_set[w] = way_set(w, compare_key_q.page);
-    assign row_valid[w] = row_valid_q[w];
     assign way_entry_page[w] = way_page(w, row_set[w], way_entry[w].tag);
     assign key_tag = way_tag(w, compare_key_q.page);
     assign way_mega[w] = (w == LARGE_WAY) && (way_entry[w].size == SIZE_2M);
@@ -392,43 +393,41 @@ module cpt_page_tlb
   assign ptlb_lookup_hit_s2 = lookup_valid_s2_q && (giga_hit_s2 || (|way_hit));
   assign ptlb_lookup_hit_data_s2 = giga_hit_s2 ? giga_hit_data_s2 : sram_hit_data;
 
-  // Valid bits. Each way has one write port: a fill sets its victim in the
-  // slot cycle, and dedup and invalidation clears come in later cycles, never
-  // together. The row read in stage 1 takes this cycle's write into account,
-  // so stage 2 sees the bit as it stands at the end of stage 1.
-  logic [PTLB_WAYS-1:0]                 write_en;
-  logic [PTLB_WAYS-1:0][PTLB_SET_W-1:0] write_row;
-  logic [PTLB_WAYS-1:0]                 write_value;
+  // Valid bits, one array per row index. Every write is in stage 2, at the
+  // row read in stage 1, and a fill, its duplicate clears and invalidation
+  // clears never share a cycle.
+  logic [PTLB_WAYS-1:0] valid_clear;
 
-  for (genvar w = 0; w < PTLB_WAYS; w++) begin : g_valid
-    assign write_en[w] = ram_we[w] || dedup_clear[w] || inv_clear[w];
-    assign write_row[w] = ram_we[w] ? ram_addr[w] : row_set[w];
-    assign write_value[w] = ram_we[w];
-    assign read_valid[w] = valid_q[w][ram_addr[w]];
+  assign valid_clear = dedup_clear | inv_clear;
 
-    always_comb begin
-      if (inv_clear_all) begin
-        row_valid_d[w] = 1'b0;
-      end else if (write_en[w] && (write_row[w] == ram_addr[w])) begin
-        row_valid_d[w] = write_value[w];
-      end else begin
-        row_valid_d[w] = read_valid[w];
-      end
-    end
+  cpt_page_tlb_valid #(
+      .WAYS(SMALL_WAYS)
+  ) u_small_valid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_row    (ram_addr[0]),
+      .read_valid  (read_valid[SMALL_WAYS-1:0]),
+      .row_s2      (row_set[0]),
+      .row_valid_s2(row_valid[SMALL_WAYS-1:0]),
+      .write_s2    (valid_write_q),
+      .set_s2      (fill_set_q[SMALL_WAYS-1:0]),
+      .clear_s2    (valid_clear[SMALL_WAYS-1:0]),
+      .clear_all   (inv_clear_all)
+  );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_q[w] <= '0;
-      end else begin
-        for (int unsigned s = 0; s < PTLB_SETS; s++) begin
-          if (inv_clear_all) begin
-            valid_q[w][s] <= 1'b0;
-          end else if (write_en[w] && (write_row[w] == PTLB_SET_W'(s))) begin
-            valid_q[w][s] <= write_value[w];
-          end
-        end
-      end
-    end
-  end
+  cpt_page_tlb_valid #(
+      .WAYS(1)
+  ) u_large_valid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .read_row    (ram_addr[LARGE_WAY]),
+      .read_valid  (read_valid[LARGE_WAY]),
+      .row_s2      (row_set[LARGE_WAY]),
+      .row_valid_s2(row_valid[LARGE_WAY]),
+      .write_s2    (valid_write_q),
+      .set_s2      (fill_set_q[LARGE_WAY]),
+      .clear_s2    (valid_clear[LARGE_WAY]),
+      .clear_all   (inv_clear_all)
+  );
 
 endmodule

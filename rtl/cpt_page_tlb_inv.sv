@@ -69,6 +69,7 @@ module cpt_page_tlb_inv
   logic                    split_q;
   logic                    done_q;
   logic                    block_q;
+  logic                    clear_q;
 
   assign accept = sd_ptlb_inv_valid && ptlb_sd_inv_ready;
   assign ptlb_sd_inv_ready = state_q == INV_ARM;
@@ -121,12 +122,14 @@ module cpt_page_tlb_inv
       state_q <= INV_IDLE;
       block_q <= 1'b0;
       done_q <= 1'b0;
+      clear_q <= 1'b0;
       first_read_q <= 1'b0;
       compare_q <= 1'b0;
     end else begin
       state_q <= state_d;
       block_q <= (state_d == INV_ARM) || (state_d == INV_READ);
       done_q <= (state_q == INV_CLEAR) || (state_q == INV_LAST);
+      clear_q <= state_d == INV_CLEAR;
       first_read_q <= accept;
       compare_q <= inv_read;
     end
@@ -138,7 +141,8 @@ module cpt_page_tlb_inv
   assign inv_idle = state_q == INV_IDLE;
   assign inv_block = block_q;
   assign ptlb_sd_inv_done = done_q;
-  assign inv_clear_all = state_q == INV_CLEAR;
+  // Straight from a flop, because it fans out to every valid bit
+  assign inv_clear_all = clear_q;
   assign inv_giga_match = first_read_q && (state_q == INV_READ);
   assign inv_read = state_q == INV_READ;
 

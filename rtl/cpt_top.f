@@ -9,6 +9,7 @@ rtl/cpt_range_tlb.sv
 rtl/cpt_giga_array.sv
 rtl/cpt_page_tlb_inv_match.sv
 rtl/cpt_page_tlb_inv.sv
+rtl/cpt_page_tlb_valid.sv
 rtl/cpt_page_tlb.sv
 rtl/cpt_walk_cache.sv
 rtl/cpt_fill_queue.sv

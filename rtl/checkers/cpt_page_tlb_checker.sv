@@ -27,6 +27,7 @@ module cpt_page_tlb_checker
     input logic                    inv_compare,
     input logic                    inv_clear_all,
     input logic                    dedup_valid,
+    input logic                    valid_write,
     input logic                    lookup_valid_s2,
     input logic [   PTLB_WAYS-1:0] way_hit,
     input logic [   PTLB_WAYS-1:0] way_mega,
@@ -127,6 +128,15 @@ module cpt_page_tlb_checker
   a_clears_never_meet :
   assert property (@(posedge clk) disable iff (!rst_n) !(dedup_valid && inv_compare));
 
+  // The victim is picked from stored valid bits, so no valid-bit change may
+  // be in stage 2 during a fill slot, and fill slots are at least three
+  // cycles apart
+  a_no_change_in_fill_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_write && fill_sram));
+
+  a_fill_slots_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_sram |=> !fill_sram [* 2]);
+
   // Stage 2 decides only on data read in the cycle before. The RAM model
   // leaves X behind any other enabled cycle, so these fail in four-state runs
   // if a decision ever rests on stale read data.
@@ -205,6 +215,7 @@ bind cpt_page_tlb cpt_page_tlb_checker u_checker (
     .inv_compare           (u_inv.compare_q),
     .inv_clear_all         (inv_clear_all),
     .dedup_valid           (dedup_valid_q),
+    .valid_write           (valid_write_q),
     .lookup_valid_s2       (lookup_valid_s2_q),
     .way_hit               (way_hit),
     .way_mega              (way_mega),

@@ -585,17 +585,32 @@ module tb_page_tlb;
     endcase
   endfunction
 
+  // Valid bit of one row as stored, in groups of four rows
+  function automatic logic dut_valid(int way, int set);
+    if (way == 3) return dut.u_large_valid.stored[set/4][set%4][0];
+    return dut.u_small_valid.stored[set/4][set%4][way];
+  endfunction
+
+  function automatic logic dut_any_valid();
+    for (int w = 0; w < PTLB_WAYS; w++) begin
+      for (int s = 0; s < PTLB_SETS; s++) begin
+        if (dut_valid(w, s) !== 1'b0) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void compare_contents(string where);
     int mismatches = 0;
     for (int w = 0; w < PTLB_WAYS; w++) begin
       for (int s = 0; s < PTLB_SETS; s++) begin
         model_entry_t e = model_row(w, s);
-        if (dut.valid_q[w][s] !== e.valid) begin
+        if (dut_valid(w, s) !== e.valid) begin
           mismatches++;
           if (mismatches < 5)
             fail(
                 $sformatf(
-                "%s: way %0d set %0d valid %b, expected %b", where, w, s, dut.valid_q[w][s], e.valid
+                "%s: way %0d set %0d valid %b, expected %b", where, w, s, dut_valid(w, s), e.valid
                 ));
         end else if (e.valid) begin
           ptlb_entry_t row = ptlb_entry_t'(dut_row(w, s) [$bits(ptlb_entry_t)-1:0]);
@@ -883,7 +898,8 @@ module tb_page_tlb;
     logic [PN_W-1:0] base = 38'h01_0000_4c21;
     for (int i = 0; i < 7; i++) begin
       fill_now(make_fill(STAGE_S, base + (38'(i) << 17), SIZE_4K, SIZE_4K, 1'b0));
-      tick();
+      // The valid bits are written two cycles after the slot
+      tick(2);
       compare_contents($sformatf("placement %0d", i));
     end
     for (int i = 0; i < 7; i++) begin
@@ -1132,8 +1148,61 @@ module tb_page_tlb;
     do_reset();
     populate(38'h07_0000_0000);
     invalidate(PTLB_INV_CLEAR, make_cmd(OP_INV_VMID, 1'b1, '0, 1'b1, 14'd3, 1'b0, '0, '0));
-    if (dut.valid_q !== '0 || dut.u_giga.valid_q !== '0) fail("CLEAR left valid bits");
+    if (dut_any_valid() || dut.u_giga.valid_q !== '0) fail("CLEAR left valid bits");
     settle("clear");
+  endtask
+
+  // CLEAR in the stage-2 cycle of a fill whose slot is the handshake cycle,
+  // and CLEAR straight after a scan that leaves entries behind. Nothing may
+  // survive either.
+  task automatic test_clear_races();
+    fill_t f = make_fill(STAGE_S, 38'h0a_0000_0077, SIZE_4K, SIZE_4K, 1'b0);
+    ptlb_inv_t inv = '0;
+    int slot_cycle = -1;
+    int accept_cycle = -1;
+    logic fill_open = 1'b1;
+    logic inv_open_here = 1'b1;
+
+    do_reset();
+    populate(38'h0a_0000_0000);
+    inv.mode = PTLB_INV_CLEAR;
+    inv.cmd = make_cmd(OP_INV_ALL, 1'b0, '0, 1'b1, '0, 1'b1, '0, '0);
+
+    // Fill offered one cycle ahead of the command
+    walker_ptlb_fill_valid <= 1'b1;
+    walker_ptlb_fill <= f;
+    @(posedge clk);
+    sd_ptlb_inv_valid <= 1'b1;
+    sd_ptlb_inv <= inv;
+    while (fill_open || inv_open_here) begin
+      @(posedge clk);
+      if (fill_open && ptlb_walker_fill_ready) begin
+        slot_cycle = cycle;
+        fill_open = 1'b0;
+        walker_ptlb_fill_valid <= 1'b0;
+      end
+      if (inv_open_here && ptlb_sd_inv_ready) begin
+        accept_cycle = cycle;
+        inv_open_here = 1'b0;
+        sd_ptlb_inv_valid <= 1'b0;
+      end
+    end
+    if (slot_cycle != accept_cycle) begin
+      fail($sformatf("clear race: fill slot in cycle %0d, handshake in %0d", slot_cycle,
+                     accept_cycle));
+    end
+    while (!ptlb_sd_inv_done) @(posedge clk);
+    settle("clear after a fill slot");
+    if (dut_any_valid()) fail("clear after a fill slot left valid bits");
+    expect_hit(key_for(STAGE_S, f.page), 1'b0, "fill slot in the handshake cycle of CLEAR");
+
+    // A scan of another VMID keeps everything, then CLEAR at once
+    populate(38'h0a_0000_0000);
+    invalidate(PTLB_INV_SCAN, make_cmd(OP_INV_VMID, 1'b1, '0, 1'b1, 14'd5, 1'b0, '0, '0));
+    invalidate(PTLB_INV_CLEAR, inv.cmd);
+    if (dut_any_valid() || dut.u_giga.valid_q !== '0) fail("clear after a scan left valid bits");
+    settle("clear after a scan");
+    lookup_population();
   endtask
 
   // Reset in the middle of a scan, then traffic in the first cycle after it
@@ -1370,6 +1439,9 @@ module tb_page_tlb;
     test_context_eviction();
     $display("tb_page_tlb: clear");
     test_clear();
+    done_count = 0;
+    $display("tb_page_tlb: clear races");
+    test_clear_races();
     done_count = 0;
     $display("tb_page_tlb: reset mid scan");
     test_reset_mid_scan();

@@ -1,0 +1,33 @@
+// Assertions for cpt_page_tlb_valid
+
+module cpt_page_tlb_valid_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic clear_all,
+    input logic write_s2,
+    input logic write_q,
+    input logic any_stored
+);
+
+  // CLEAR wins over a change in the same cycle and leaves nothing behind
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_all |=> !any_stored && !write_q);
+
+  a_write_follows_change :
+  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> $past(
+      write_s2 && !clear_all
+  ));
+
+  c_change_meets_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear_all && write_s2);
+
+endmodule
+
+bind cpt_page_tlb_valid cpt_page_tlb_valid_checker u_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear_all (clear_all),
+    .write_s2  (write_s2),
+    .write_q   (write_q),
+    .any_stored(stored.or() != '0)
+);

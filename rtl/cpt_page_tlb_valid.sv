@@ -49,6 +49,22 @@ module cpt_page_tlb_valid
   group_t                   write_group_q;
   group_t                   write_data;
 
+  // Hold every gate open in reset and for one cycle after it, with a write
+  // value of zero. The bits then clear through their own clock as well, which
+  // a simulation needs when rst_n is low from the start and has no edge.
+  logic reset_clear_q;
+  logic clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_clear_q <= 1'b1;
+    end else begin
+      reset_clear_q <= 1'b0;
+    end
+  end
+
+  assign clear = clear_all || reset_clear_q;
+
   assign read_index   = read_row[PTLB_SET_W-1:ROW_W];
   assign change_index = row_s2[PTLB_SET_W-1:ROW_W];
   assign change_row   = row_s2[ROW_W-1:0];
@@ -61,7 +77,7 @@ module cpt_page_tlb_valid
   // Stage 2 copy. A change of the same group in the read cycle goes into the
   // copy, so that the next change of the group cannot undo it.
   always_ff @(posedge clk) begin
-    if (clear_all) begin
+    if (clear) begin
       copy_q <= '0;
     end else if (write_s2 && (change_index == read_index)) begin
       copy_q <= change_group;
@@ -82,7 +98,7 @@ module cpt_page_tlb_valid
     if (!rst_n) begin
       write_q <= 1'b0;
     end else begin
-      write_q <= write_s2 && !clear_all;
+      write_q <= write_s2 && !clear;
     end
   end
 
@@ -91,7 +107,7 @@ module cpt_page_tlb_valid
     write_group_q <= change_group;
   end
 
-  assign write_data = clear_all ? '0 : write_group_q;
+  assign write_data = clear ? '0 : write_group_q;
 
   // Groups
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
@@ -100,7 +116,7 @@ module cpt_page_tlb_valid
 
     cpt_clock_gate u_gate (
         .clk      (clk),
-        .enable   (clear_all || (write_q && (write_index_q == GROUP_IDX_W'(g)))),
+        .enable   (clear || (write_q && (write_index_q == GROUP_IDX_W'(g)))),
         .gated_clk(group_clk)
     );
 

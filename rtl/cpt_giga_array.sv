@@ -4,24 +4,32 @@
 // compares and selects in stage 1 and registers the chosen hit into stage 2,
 // so a fill or invalidation that lands at the end of stage 1 cannot change a
 // hit already selected. Fills take an invalid or same-key entry first and
-// otherwise replace round-robin.
+// otherwise replace round-robin. An invalidation command matches one entry
+// per cycle, entry k in its k-th read cycle, while nothing else can reach the
+// array.
 
 module cpt_giga_array
   import cpt_pkg::*;
-(
+#(
+    localparam int unsigned GIGA_IDX_W = $clog2(GIGA_ENTRIES),
+    localparam int unsigned GIGA_BITS  = 18
+) (
     input logic clk,
     input logic rst_n,
 
     // Lookup
     input  stage_e                         lookup_stage_s1,
-    input  logic   [PN_W-1:0]              lookup_page_s1,
+    input  logic   [PN_W-GIGA_BITS-1:0]    lookup_page_s1,
     input  logic   [     1:0]              ctx_cur_valid,
     input  logic   [     1:0][  CTX_W-1:0] ctx_cur_idx,
     input  logic   [     1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+    input  logic   [GIGA_BITS-1:0]         lookup_offset_s2,
     output logic                           giga_hit_s2,
     output hit_t                           giga_hit_data_s2,
 
-    // Fill and context eviction
+    // Fill and context eviction. The fill's stage and page come in as the
+    // lookup key in its slot cycle.
+    input logic              fill_slot,
     input logic              giga_fill_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     // Size and context were resolved by the page TLB, the epoch by the walker
@@ -32,7 +40,7 @@ module cpt_giga_array
     input logic  [CTX_W-1:0] ctx_evict_idx,
 
     // Invalidation
-    input  logic               inv_giga_match,
+    input  logic [GIGA_ENTRIES-1:0] inv_giga_pick,
     input  logic               inv_clear_all,
     /* verilator lint_off UNUSEDSIGNAL */
     // ASID and VMID arrive as context masks
@@ -43,8 +51,6 @@ module cpt_giga_array
     output logic               giga_split_left
 );
 
-  localparam int unsigned GIGA_IDX_W = $clog2(GIGA_ENTRIES);
-  localparam int unsigned GIGA_BITS = 18;
   localparam int unsigned PAYLOAD_W = $bits(giga_entry_t) - 1;
 
   logic        [GIGA_ENTRIES-1:0] valid_q;
@@ -52,24 +58,39 @@ module cpt_giga_array
   logic        [  GIGA_IDX_W-1:0] rr_q;
 
   // Lookup compare and select
+  typedef struct packed {
+    logic [PPN_W-GIGA_BITS-1:0] ppn;
+    pte_perm_t                  perm_s1;
+    pte_perm_t                  perm_g;
+  } giga_hit_t;
+
   logic                           key_virt;
+  logic        [       CTX_W-1:0] key_ctx;
+  logic                           key_ctx_valid;
+  logic                           key_global;
   logic        [GIGA_ENTRIES-1:0] lookup_match;
   logic        [GIGA_ENTRIES-1:0] lookup_select;
-  hit_t                           lookup_hit_data;
+  giga_hit_t                      lookup_hit_data;
+  giga_hit_t                      hit_data_s2_q;
 
+  // In a fill slot the same compare finds the fill's duplicates, with the
+  // fill's own context index and its global bit.
   assign key_virt = lookup_stage_s1 != STAGE_S;
+  assign key_ctx = fill_slot ? ctx_alloc_idx : ctx_cur_idx[key_virt];
+  assign key_ctx_valid = fill_slot || ctx_cur_valid[key_virt];
+  assign key_global = fill_slot && giga_fill.perm_s1.g;
 
   // G-stage entries belong to a VMID, not to an address space, so they match
   // every context of that VMID the way global entries do.
   always_comb begin
     for (int i = 0; i < GIGA_ENTRIES; i++) begin
+      logic own;
+      own = key_ctx_valid && (entry[i].ctx == key_ctx);
       lookup_match[i] = entry[i].valid &&
           (entry[i].stage == lookup_stage_s1) &&
-          (entry[i].page == lookup_page_s1[PN_W-1:GIGA_BITS]) &&
-          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G)) ?
-              ctx_cur_vm_mask[key_virt][entry[i].ctx] :
-                                (ctx_cur_valid[key_virt] &&
-                                 (entry[i].ctx == ctx_cur_idx[key_virt])));
+          (entry[i].page == lookup_page_s1) &&
+          ((entry[i].perm_s1.g || (entry[i].stage == STAGE_G) || key_global) ?
+              (ctx_cur_vm_mask[key_virt][entry[i].ctx] || (fill_slot && own)) : own);
     end
   end
 
@@ -80,12 +101,11 @@ module cpt_giga_array
     lookup_hit_data = '0;
     for (int i = 0; i < GIGA_ENTRIES; i++) begin
       if (lookup_select[i]) begin
-        lookup_hit_data.ppn = {entry[i].ppn, lookup_page_s1[GIGA_BITS-1:0]};
+        lookup_hit_data.ppn = entry[i].ppn;
         lookup_hit_data.perm_s1 = entry[i].perm_s1;
         lookup_hit_data.perm_g = entry[i].perm_g;
       end
     end
-    lookup_hit_data.size = SIZE_1G;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,11 +117,18 @@ module cpt_giga_array
   end
 
   always_ff @(posedge clk) begin
-    giga_hit_data_s2 <= lookup_hit_data;
+    hit_data_s2_q <= lookup_hit_data;
+  end
+
+  // The page offset comes from the page TLB's own stage-2 key
+  always_comb begin
+    giga_hit_data_s2.ppn = {hit_data_s2_q.ppn, lookup_offset_s2};
+    giga_hit_data_s2.size = SIZE_1G;
+    giga_hit_data_s2.perm_s1 = hit_data_s2_q.perm_s1;
+    giga_hit_data_s2.perm_g = hit_data_s2_q.perm_g;
   end
 
   // Fill placement
-  logic                           fill_virt;
   logic        [GIGA_ENTRIES-1:0] fill_duplicate;
   logic        [GIGA_ENTRIES-1:0] fill_free;
   logic        [GIGA_ENTRIES-1:0] fill_free_first;
@@ -112,18 +139,7 @@ module cpt_giga_array
   giga_entry_t                    fill_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fill_virt = giga_fill.stage != STAGE_S;
-
-  always_comb begin
-    for (int i = 0; i < GIGA_ENTRIES; i++) begin
-      fill_duplicate[i] = entry[i].valid &&
-          (entry[i].stage == giga_fill.stage) &&
-          (entry[i].page == giga_fill.page[PN_W-1:GIGA_BITS]) &&
-          ((entry[i].ctx == ctx_alloc_idx) ||
-           ((entry[i].perm_s1.g || giga_fill.perm_s1.g || (giga_fill.stage == STAGE_G)) &&
-            ctx_cur_vm_mask[fill_virt][entry[i].ctx]));
-    end
-  end
+  assign fill_duplicate = lookup_match;
 
   assign fill_free = ~valid_q | fill_duplicate;
   assign fill_free_first = fill_free & ~(fill_free - GIGA_ENTRIES'(1));
@@ -180,30 +196,37 @@ module cpt_giga_array
     assign entry[i] = giga_entry_t'({valid_q[i], payload_q});
   end
 
-  // Invalidation match
-  logic [GIGA_ENTRIES-1:0] inv_match;
-  logic [GIGA_ENTRIES-1:0] split_entry;
+  // Invalidation match of the entry picked for this cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The match reads the key fields only
+  giga_entry_t inv_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        inv_match;
 
-  for (genvar i = 0; i < GIGA_ENTRIES; i++) begin : g_inv
-    cpt_page_tlb_inv_match u_match (
-        .cmd_op          (inv_cmd.op),
-        .cmd_stage_vs    (inv_cmd.stage_vs),
-        .cmd_asid_all    (inv_cmd.asid_all),
-        .cmd_first_page  (inv_cmd.first_page),
-        .cmd_last_page   (inv_cmd.last_page),
-        .entry_stage     (entry[i].stage),
-        .entry_page      ({entry[i].page, GIGA_BITS'(0)}),
-        .entry_leaf_size (entry[i].leaf_size),
-        .entry_global    (entry[i].perm_s1.g),
-        .entry_asid_equal(inv_ctx_match[entry[i].ctx]),
-        .entry_vmid_equal(inv_ctx_vm_match[entry[i].ctx]),
-        .entry_match     (inv_match[i])
-    );
-
-    assign split_entry[i] = (entry[i].stage == STAGE_VSG) && (entry[i].leaf_size > SIZE_1G);
+  always_comb begin
+    inv_entry = '0;
+    for (int i = 0; i < GIGA_ENTRIES; i++) begin
+      inv_entry = inv_entry | (inv_giga_pick[i] ? entry[i] : '0);
+    end
   end
 
-  assign giga_split_left = |(valid_q & split_entry & ~inv_match);
+  cpt_page_tlb_inv_match u_match (
+      .cmd_op          (inv_cmd.op),
+      .cmd_stage_vs    (inv_cmd.stage_vs),
+      .cmd_asid_all    (inv_cmd.asid_all),
+      .cmd_first_page  (inv_cmd.first_page),
+      .cmd_last_page   (inv_cmd.last_page),
+      .entry_stage     (inv_entry.stage),
+      .entry_page      ({inv_entry.page, GIGA_BITS'(0)}),
+      .entry_leaf_size (inv_entry.leaf_size),
+      .entry_global    (inv_entry.perm_s1.g),
+      .entry_asid_equal(inv_ctx_match[inv_entry.ctx]),
+      .entry_vmid_equal(inv_ctx_vm_match[inv_entry.ctx]),
+      .entry_match     (inv_match)
+  );
+
+  assign giga_split_left = |(inv_giga_pick & valid_q) && !inv_match &&
+      (inv_entry.stage == STAGE_VSG) && (inv_entry.leaf_size > SIZE_1G);
 
   // Valid bits. A fill wins over an eviction of its own context index.
   logic [GIGA_ENTRIES-1:0] evict_clear;
@@ -221,8 +244,8 @@ module cpt_giga_array
       valid_d = valid_d & ~fill_duplicate;
     end
     valid_d = valid_d & ~evict_clear;
-    if (inv_giga_match) begin
-      valid_d = valid_d & ~inv_match;
+    if (inv_match) begin
+      valid_d = valid_d & ~inv_giga_pick;
     end
     valid_d = valid_d | fill_set;
     if (inv_clear_all) begin

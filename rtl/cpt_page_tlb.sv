@@ -56,6 +56,7 @@ module cpt_page_tlb
   localparam int unsigned SMALL_WAYS = PTLB_WAYS - 1;
   localparam int unsigned WAY_W = $clog2(PTLB_WAYS);
   localparam int unsigned MEGA_BITS = 9;
+  localparam int unsigned GIGA_BITS = 18;
   localparam int unsigned ENTRY_W = $bits(ptlb_entry_t);
   localparam int unsigned PAD_W = PTLB_ROW_W - ENTRY_W;
   localparam int unsigned LFSR_W = 16;
@@ -106,7 +107,8 @@ module cpt_page_tlb
   cmd_t                                       inv_cmd;
   logic        [  NUM_CTX-1:0]                inv_ctx_match;
   logic        [  NUM_CTX-1:0]                inv_ctx_vm_match;
-  logic                                       inv_giga_match;
+  logic                                       inv_reading;
+  logic        [GIGA_ENTRIES-1:0]             inv_giga_pick;
   logic                                       inv_clear_all;
   logic        [PTLB_WAYS-1:0]                inv_clear;
   ptlb_entry_t [PTLB_WAYS-1:0]                way_entry;
@@ -126,11 +128,12 @@ module cpt_page_tlb
       .inv_idle              (inv_idle),
       .inv_block             (inv_block),
       .inv_read              (inv_read),
+      .inv_reading           (inv_reading),
       .inv_read_page         (inv_read_page),
       .inv_cmd               (inv_cmd),
       .inv_ctx_match         (inv_ctx_match),
       .inv_ctx_vm_match      (inv_ctx_vm_match),
-      .inv_giga_match        (inv_giga_match),
+      .inv_giga_pick         (inv_giga_pick),
       .inv_clear_all         (inv_clear_all),
       .way_entry             (way_entry),
       .way_page              (way_entry_page),
@@ -227,6 +230,7 @@ module cpt_page_tlb
   // SRAM users by priority: invalidation, fill, lookup
   logic                                 lookup_read;
   logic [     PN_W-1:0]                 read_page;
+  stage_e                               read_stage;
   logic [PTLB_WAYS-1:0]                 ram_ce;
   logic [PTLB_WAYS-1:0]                 ram_we;
   logic [PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr;
@@ -236,10 +240,10 @@ module cpt_page_tlb
   logic [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lookup_read = lookup_tlb_valid_s1 && !inv_read && !fill_slot_q;
+  assign lookup_read = lookup_tlb_valid_s1 && !inv_reading && !fill_slot_q;
 
   always_comb begin
-    if (inv_read) begin
+    if (inv_reading) begin
       read_page = inv_read_page;
     end else if (fill_slot_q) begin
       read_page = walker_ptlb_fill.page;
@@ -247,6 +251,8 @@ module cpt_page_tlb
       read_page = lookup_tlb_key_s1.page;
     end
   end
+
+  assign read_stage = fill_slot_q ? walker_ptlb_fill.stage : lookup_tlb_key_s1.stage;
 
   for (genvar w = 0; w < PTLB_WAYS; w++) begin : g_way
     assign ram_addr[w] = way_set(w, read_page);
@@ -370,19 +376,21 @@ module cpt_page_tlb
   cpt_giga_array u_giga (
       .clk             (clk),
       .rst_n           (rst_n),
-      .lookup_stage_s1 (lookup_tlb_key_s1.stage),
-      .lookup_page_s1  (lookup_tlb_key_s1.page),
+      .lookup_stage_s1 (read_stage),
+      .lookup_page_s1  (read_page[PN_W-1:GIGA_BITS]),
+      .lookup_offset_s2(compare_key_q.page[GIGA_BITS-1:0]),
       .ctx_cur_valid   (ctx_cur_valid),
       .ctx_cur_idx     (ctx_cur_idx),
       .ctx_cur_vm_mask (ctx_cur_vm_mask),
       .giga_hit_s2     (giga_hit_s2),
       .giga_hit_data_s2(giga_hit_data_s2),
+      .fill_slot       (fill_slot_q),
       .giga_fill_valid (fill_accept && fill_giga),
       .giga_fill       (walker_ptlb_fill),
       .ctx_alloc_idx   (ctx_alloc_idx),
       .ctx_evict_valid (ctx_evict_valid),
       .ctx_evict_idx   (ctx_evict_idx),
-      .inv_giga_match  (inv_giga_match),
+      .inv_giga_pick   (inv_giga_pick),
       .inv_clear_all   (inv_clear_all),
       .inv_cmd         (inv_cmd),
       .inv_ctx_match   (inv_ctx_match),

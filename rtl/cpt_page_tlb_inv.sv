@@ -3,11 +3,13 @@
 // Takes one command from the shootdown engine at a time. CLEAR drops every
 // valid bit in one cycle. PROBE reads the rows of up to sixteen pages and SCAN
 // reads all 256 rows, one row of the four ways per cycle, comparing and
-// clearing a row in the cycle after its read. The 1 GiB array is matched in
-// the first cycle of every command. We hold the front end from the cycle
-// before the handshake to the last read, so the SRAM is ours throughout.
-// Done follows the handshake by 2 cycles for CLEAR, by the page count plus 2
-// for PROBE and by 258 for SCAN.
+// clearing a row in the cycle after its read. The 1 GiB array is matched one
+// entry per cycle over the first eight read cycles, so a short probe stays in
+// the read state for eight cycles. We hold the front end from the cycle
+// before the handshake to the last read cycle, so the SRAM and the 1 GiB
+// array are ours throughout. Done follows the handshake by 2 cycles for
+// CLEAR, by the page count or 8, whichever is more, plus 2 for PROBE and by
+// 258 for SCAN.
 
 module cpt_page_tlb_inv
   import cpt_pkg::*;
@@ -26,11 +28,12 @@ module cpt_page_tlb_inv
     output logic               inv_idle,
     output logic               inv_block,
     output logic               inv_read,
+    output logic               inv_reading,
     output logic [   PN_W-1:0] inv_read_page,
     output cmd_t               inv_cmd,
     output logic [NUM_CTX-1:0] inv_ctx_match,
     output logic [NUM_CTX-1:0] inv_ctx_vm_match,
-    output logic               inv_giga_match,
+    output logic [GIGA_ENTRIES-1:0] inv_giga_pick,
     output logic               inv_clear_all,
 
     // Compare of the row read in the previous cycle
@@ -45,6 +48,8 @@ module cpt_page_tlb_inv
 );
 
   localparam int unsigned STEP_W = PTLB_SET_W;
+  localparam int unsigned PROBE_W = $clog2(PROBE_MAX_PAGES);
+  localparam int unsigned ROW_PAGE_W = 17;
 
   typedef enum logic [2:0] {
     INV_IDLE  = 3'd0,
@@ -58,9 +63,8 @@ module cpt_page_tlb_inv
   inv_state_e              state_q;
   inv_state_e              state_d;
   logic                    accept;
-  logic                    first_read_q;
   logic       [STEP_W-1:0] step_q;
-  logic       [  PN_W-1:0] probe_page_q;
+  logic       [STEP_W-1:0] step_next;
   logic                    read_last;
   logic                    scan_mode;
   logic                    compare_q;
@@ -123,14 +127,12 @@ module cpt_page_tlb_inv
       block_q <= 1'b0;
       done_q <= 1'b0;
       clear_q <= 1'b0;
-      first_read_q <= 1'b0;
       compare_q <= 1'b0;
     end else begin
       state_q <= state_d;
       block_q <= (state_d == INV_ARM) || (state_d == INV_READ);
       done_q <= (state_q == INV_CLEAR) || (state_q == INV_LAST);
       clear_q <= state_d == INV_CLEAR;
-      first_read_q <= accept;
       compare_q <= inv_read;
     end
   end
@@ -143,8 +145,23 @@ module cpt_page_tlb_inv
   assign ptlb_sd_inv_done = done_q;
   // Straight from a flop, because it fans out to every valid bit
   assign inv_clear_all = clear_q;
-  assign inv_giga_match = first_read_q && (state_q == INV_READ);
-  assign inv_read = state_q == INV_READ;
+  assign inv_reading = state_q == INV_READ;
+
+  // 1 GiB entry matched in this cycle, one-hot, over the first eight read
+  // cycles
+  logic [GIGA_ENTRIES-1:0] giga_pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      giga_pick_q <= '0;
+    end else if (accept) begin
+      giga_pick_q <= GIGA_ENTRIES'(1);
+    end else if (inv_reading) begin
+      giga_pick_q <= giga_pick_q << 1;
+    end
+  end
+
+  assign inv_giga_pick = inv_reading ? giga_pick_q : '0;
 
   // Read position: the step counts rows for a scan and pages for a probe
   always_ff @(posedge clk or negedge rst_n) begin
@@ -152,36 +169,53 @@ module cpt_page_tlb_inv
       step_q <= '0;
     end else if (accept) begin
       step_q <= '0;
-    end else if (inv_read) begin
-      step_q <= step_q + STEP_W'(1);
+    end else if (inv_reading) begin
+      step_q <= step_next;
     end
   end
 
-  logic probe_clk;
+  // Only page bits 16:0 pick a row (7:0 for ways 0 to 2, 16:9 for way 3). A
+  // probe spans at most sixteen pages, so its last step is the low bits of
+  // last minus first.
+  logic [ROW_PAGE_W-1:0] read_page_q;
+  logic [   PROBE_W-1:0] probe_span;
+  logic [   PROBE_W-1:0] probe_end;
+  logic                  page_clk;
 
-  cpt_clock_gate u_probe_gate (
+  assign step_next = step_q + STEP_W'(1);
+
+  cpt_clock_gate u_page_gate (
       .clk      (clk),
-      .enable   (accept || inv_read),
-      .gated_clk(probe_clk)
+      .enable   (accept || inv_reading),
+      .gated_clk(page_clk)
   );
 
-  always_ff @(posedge probe_clk) begin
+  // The page of the next read is ready in a flop, so the SRAM address and the
+  // valid-bit read start there. A scan row r reads set r of every way, which
+  // is page bits 7:0 for ways 0 to 2 and page bits 16:9 for way 3.
+  always_ff @(posedge page_clk) begin
     if (accept) begin
-      probe_page_q <= sd_ptlb_inv.cmd.first_page;
+      read_page_q <= (sd_ptlb_inv.mode == PTLB_INV_PROBE) ?
+          sd_ptlb_inv.cmd.first_page[ROW_PAGE_W-1:0] : '0;
+    end else if (scan_mode) begin
+      read_page_q <= {step_next, 1'b0, step_next};
     end else begin
-      probe_page_q <= probe_page_q + PN_W'(1);
+      read_page_q <= read_page_q + ROW_PAGE_W'(1);
     end
   end
 
-  // A scan row r reads set r of every way, which is page bits 7:0 for ways
-  // 0 to 2 and page bits 16:9 for way 3.
-  assign inv_read_page = scan_mode ? PN_W'({step_q, 1'b0, step_q}) : probe_page_q;
+  assign probe_span = cmd_q.cmd.last_page[PROBE_W-1:0] - cmd_q.cmd.first_page[PROBE_W-1:0];
+  assign probe_end = (probe_span < PROBE_W'(GIGA_ENTRIES - 1)) ? PROBE_W'(GIGA_ENTRIES - 1) : probe_span;
+
+  assign inv_read_page = PN_W'(read_page_q);
 
   always_comb begin
     if (scan_mode) begin
+      inv_read = inv_reading;
       read_last = step_q == STEP_W'(PTLB_SETS - 1);
     end else begin
-      read_last = (probe_page_q == cmd_q.cmd.last_page) || (step_q == STEP_W'(PROBE_MAX_PAGES - 1));
+      inv_read = inv_reading && (step_q[PROBE_W-1:0] <= probe_span);
+      read_last = step_q[PROBE_W-1:0] == probe_end;
     end
   end
 
@@ -220,7 +254,7 @@ module cpt_page_tlb_inv
       found_q <= 1'b0;
     end else if (accept) begin
       found_q <= 1'b0;
-    end else if (found_row || (inv_giga_match && giga_split_left)) begin
+    end else if (found_row || giga_split_left) begin
       found_q <= 1'b1;
     end
   end

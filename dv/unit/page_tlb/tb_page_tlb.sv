@@ -559,7 +559,10 @@ module tb_page_tlb;
         inv_open_cycle = cycle;
         case (sd_ptlb_inv.mode)
           PTLB_INV_CLEAR: inv_expected_latency = CLEAR_LATENCY;
-          PTLB_INV_PROBE: inv_expected_latency = probe_pages(sd_ptlb_inv.cmd) + PROBE_EXTRA;
+          // The 1 GiB array takes eight read cycles, one entry each
+          PTLB_INV_PROBE:
+          inv_expected_latency = ((probe_pages(sd_ptlb_inv.cmd) < GIGA_ENTRIES) ?
+              GIGA_ENTRIES : probe_pages(sd_ptlb_inv.cmd)) + PROBE_EXTRA;
           default:        inv_expected_latency = SCAN_LATENCY;
         endcase
       end

@@ -153,11 +153,25 @@ An entry contains the tag, stage (S, VS, G or VS+G), full ASID and VMID, page
 size, leaf size, PPN and the stage-1 and G-stage permissions. The 1,024 valid
 bits are flops, so an invalidation never writes the SRAM and INV_ALL takes one
 cycle. A 4 KiB fill chooses among its four candidates, an invalid one first and
-otherwise by LFSR, and a 2 MiB fill goes to way 3. A fill first clears any
-candidate that already matches the same key, so there are no duplicates. The
-1 GiB array is eight fully associative flop entries with round-robin
+otherwise by LFSR, and a 2 MiB fill goes to way 3. A fill also clears any
+other candidate that already matches the same key, so there are no duplicates.
+The 1 GiB array is eight fully associative flop entries with round-robin
 replacement. It also holds the 1 GiB pieces of 512 GiB leaves, with the leaf
 size recorded.
+
+The valid bits are kept in two arrays, one for ways 0 to 2 (indexed by
+page[7:0]) and one for way 3 (indexed by page[16:9]). Each array is split into
+64 groups of four rows, and every group has its own clock gate, so a bit needs
+neither an enable nor next-state logic of its own. Every SRAM read in stage 1
+also reads the group of its row into a copy. Valid bits change only in stage
+2, where the row of the copy is updated (a fill's victim set together with the
+clears of its duplicates, or the clears of an invalidation compare), and the
+whole group is written back from a register in the next cycle. A read of a
+group that is being written, or changed, in the same cycle takes the new
+value, so a later change of the group never undoes an earlier one. INV_ALL
+zeroes every group in one cycle and wins over a change in the same cycle. Fill
+slots are at least three cycles apart, so the victim is always picked from
+bits that are up to date.
 
 The SRAM has one user per cycle, by priority invalidation, fill, lookup. When
 the page TLB needs the SRAM it blocks the front end for one cycle
@@ -413,7 +427,10 @@ steps:
 
 INV_ALL clears the valid flops in one cycle. An S or VS span of 16 pages or
 fewer is probed, one cycle per page, each probe reading ways 0 to 2 at
-page[7:0] and way 3 at page[16:9]. Everything else scans all 256 rows at one
+page[7:0] and way 3 at page[16:9]. The 1 GiB array is matched one entry per
+cycle over the first eight read cycles of a probe or scan, so a probe of fewer
+than eight pages still takes eight cycles. Nothing else reaches the array
+while the command holds the front end. Everything else scans all 256 rows at one
 row per cycle: longer spans, INV_ASID and INV_VMID, every G-stage command, and
 VS commands while split entries may exist. G-stage commands always scan,
 because VS+G entries are indexed by GVA and no GPA probe can find them.

@@ -15,6 +15,9 @@ TR-1 to TR-3. The plan that stops filling ranges whose every access faults, so
 that the range TLB stores three permission bits fewer per entry, found PR-1.
 The area and timing changes of the front end were reviewed in the same way
 (FE-1 onwards).
+The rework of the page TLB's valid bits, 1 GiB invalidation match and probe
+position for area and timing was reviewed the same way before its RTL and
+found PT-1 and PT-2.
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -430,3 +433,25 @@ models run under ``make model``, outside CI.
        checker ``a_snapshot_quiet``, ``dv/unit/lookup`` (shootdown matches
        checked outside the recompute cycle), top-level ``context_switch``
        and ``fence_kinds``.
+   * - PT-1
+     - Valid bits are written a four-row group at a time from a copy read one
+       cycle earlier. A fill's slot falls in the handshake cycle of INV_ALL,
+       so the fill's stage-2 change (victim set) meets the CLEAR cycle. If
+       the change wins, up to 16 bits set before the command are written back
+       and later lookups hit entries INV_ALL covered.
+     - data corruption
+     - CLEAR wins: it zeroes every group and the copy, and drops the change
+       and any write still pending. The valid-bit checker asserts that
+       nothing is left after CLEAR.
+     - dv/unit/page_tlb ``clear races`` (CLEAR in the fill's stage-2 cycle,
+       CLEAR straight after a scan), checker ``a_clear_empties``.
+   * - PT-2
+     - The victim bit of a fill is set one cycle after its slot. A second
+       fill slot in the next cycle would pick the same invalid way and
+       overwrite the first fill.
+     - lost fill
+     - Fill slots are at least three cycles apart, and by then the first
+       fill's bit is stored. The checker asserts the spacing and that no
+       valid-bit change is in stage 2 during a slot.
+     - Checker ``a_fill_slots_apart`` and ``a_no_change_in_fill_slot`` in
+       dv/unit/page_tlb and every top-level test.

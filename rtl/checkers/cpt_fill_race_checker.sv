@@ -33,7 +33,8 @@ module cpt_fill_race_checker
     // Page-TLB writes and valid bits
     input logic [   PTLB_WAYS-1:0]                 ram_we,
     input logic [   PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr,
-    input logic [   PTLB_WAYS-1:0][ PTLB_SETS-1:0] row_valid,
+    input logic [               3:0][PTLB_WAYS-2:0] small_groups[PTLB_SETS/4],
+    input logic [               3:0]                large_groups[PTLB_SETS/4],
     input logic [GIGA_ENTRIES-1:0]                 giga_set,
     input logic [GIGA_ENTRIES-1:0]                 giga_valid
 );
@@ -102,6 +103,18 @@ module cpt_fill_race_checker
     end
   end
 
+  // Valid bits, kept in groups of four rows
+  logic [PTLB_WAYS-1:0][PTLB_SETS-1:0] row_valid;
+
+  always_comb begin
+    for (int s = 0; s < PTLB_SETS; s++) begin
+      for (int w = 0; w < PTLB_WAYS - 1; w++) begin
+        row_valid[w][s] = small_groups[s>>2][s%4][w];
+      end
+      row_valid[PTLB_WAYS-1][s] = large_groups[s>>2][s%4];
+    end
+  end
+
   assign old_left = |(row_old_q & row_valid) || |(giga_old_q & giga_valid);
 
   a_done_row_clean :
@@ -135,7 +148,8 @@ bind cpt_top cpt_fill_race_checker u_fill_race_checker (
     .ptlb_walker_fill_ready(ptlb_walker_fill_ready),
     .ram_we                (u_page_tlb.ram_we),
     .ram_addr              (u_page_tlb.ram_addr),
-    .row_valid             (u_page_tlb.valid_q),
+    .small_groups          (u_page_tlb.u_small_valid.stored),
+    .large_groups          (u_page_tlb.u_large_valid.stored),
     .giga_set              (u_page_tlb.u_giga.fill_set),
     .giga_valid            (u_page_tlb.u_giga.valid_q)
 );

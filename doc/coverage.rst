@@ -148,7 +148,7 @@ has drifted onto other code is found.
 
    * - Point
      - Reason
-   * - ``cpt_page_tlb.sv`` lines 76, 85 and 93, the ``if`` arm
+   * - ``cpt_page_tlb.sv`` lines 79, 88 and 96, the ``if`` arm
      - The way helpers are called with a constant way index from generate
        loops. Verilator folds the call and records 0 for the taken ``if`` arm,
        although way 3 is used on every 2 MiB fill and compare. A small case

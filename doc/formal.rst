@@ -140,12 +140,14 @@ failed its proof, all with a counterexample except the missing page-TLB done
 in ``fill_race``, where the induction step no longer closes.
 
 The simulation checker of property 5 was run on two deliberate faults in a
-copy of the RTL, with the top-level tests ``walk_race`` and
-``shootdown_random`` (seed 1). A page TLB that writes its fill slot even when
-the walker has withdrawn the fill fired ``a_done_row_clean`` in both tests and
-nothing else, since no response went wrong. A fill queue that offers stale
-fills fired ``a_row_fill_fresh`` together with the walker checker's
-``a_fill_epoch``.
+copy of the RTL, with the top-level tests ``walk_race`` (150 repetitions) and
+``shootdown_random``, seed 1, in the simulator. A page TLB that writes its
+fill slot even when the walker has withdrawn the fill fired
+``a_done_row_clean`` in both tests, with no wrong response. In ``walk_race``
+nothing else fired, and in ``shootdown_random`` the page-TLB checker's
+``a_alloc_only_on_fill`` fired as well. A fill queue that offers stale fills
+fired ``a_row_fill_fresh`` and ``a_done_row_clean``, together with the walker
+checker's ``a_fill_not_old`` and ``a_fill_stable``.
 
 What the proofs leave out
 -------------------------

@@ -493,7 +493,8 @@ gate:
 	@mkdir -p $(GATE_DIR)
 	@{ echo rtl/cpt_pkg.sv; echo $(GATE_NETLIST); printf '%s\n' $(GATE_CELLS); \
 	  echo dv/gate/fakeram_256x128.sv; } >$(GATE_DIR)/netlist.f
-	@{ cat $(GATE_DIR)/netlist.f; grep -v '^-f' $(TOP_TB_LIST); } >$(GATE_DIR)/tb_top.f
+	@{ echo +define+CPT_GATE_NETLIST; cat $(GATE_DIR)/netlist.f; grep -v '^-f' $(TOP_TB_LIST); } \
+	  >$(GATE_DIR)/tb_top.f
 	@{ cat $(GATE_DIR)/netlist.f; echo dv/gate/tb_gate_reset.sv; } >$(GATE_DIR)/tb_gate_reset.f
 	@rc=0; \
 	run() { \

@@ -2478,7 +2478,11 @@ module tb_top;
     end
   endtask
 
+  // The replays probe the page walker and the shootdown engine inside the
+  // block, which a gate-level netlist does not keep
+`ifndef CPT_GATE_NETLIST
   `include "tb_replay.svh"
+`endif
 
   // Test sequence
 
@@ -2547,10 +2551,12 @@ module tb_top;
       "shootdown_random": test_shootdown_random(4000);
       "shootdown_reset": test_shootdown_reset();
       "shootdown_targets": test_shootdown_targets();
+`ifndef CPT_GATE_NETLIST
       "replay_bump_vs_fill": test_replay_bump_vs_fill();
       "replay_join_answering_walk": test_replay_join_answering_walk();
       "replay_mark_vs_answer": test_replay_mark_vs_answer();
       "replay_pre_bump_response": test_replay_pre_bump_response();
+`endif
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

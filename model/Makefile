@@ -7,10 +7,11 @@ CFLAGS_MODEL ?= -O2 -mcx16
 THREADS ?= 0
 
 # Ring configurations set constants of ring.m
-RING_CONFIGS := ring_reset ring_traffic ring_hold
+RING_CONFIGS := ring_reset ring_traffic ring_fair ring_hold
 
 ring_reset_SET := RESET_LIMIT=2 PUSH_LIMIT=2 OTHER_PUSH_LIMIT=2 FAR_PUSH_LIMIT=0 FENCE_ENABLE=false TIMEOUT_ENABLE=true HOLD_ENABLE=false CHECK_WAITS=false
 ring_traffic_SET := NODE_COUNT=2 LIVE_LIMIT=3 ENDLESS=true RESET_LIMIT=0 FENCE_ENABLE=true TIMEOUT_ENABLE=false HOLD_ENABLE=false CHECK_WAITS=true
+ring_fair_SET := NODE_COUNT=3 LIVE_LIMIT=1 ENDLESS=true RESET_LIMIT=0 FENCE_ENABLE=false TIMEOUT_ENABLE=false HOLD_ENABLE=false CHECK_WAITS=true
 ring_hold_SET := RESET_LIMIT=1 PUSH_LIMIT=0 OTHER_PUSH_LIMIT=1 FAR_PUSH_LIMIT=1 FENCE_ENABLE=true NODE0_FENCES=false TIMEOUT_ENABLE=true HOLD_ENABLE=true CHECK_WAITS=true
 
 MODELS := $(RING_CONFIGS) pipeline

@@ -16,8 +16,10 @@ const
   MARKER_RESEND_LIMIT: 1; -- marker timeouts per reset
   HOLD_ENABLE: false;     -- node 0 stays in reset for good
   TIMEOUT_ENABLE: true;
-  INJECT_BOUND: 3;        -- ring commands started ahead of a waiting local command
-  CHECK_INJECT_WAIT: false;  -- fails: sustained traffic from other nodes starves injection
+  STARVE_ENABLE: true;    -- false replays the injection starvation counterexample
+  STARVE_THRESHOLD: 2;    -- ring commands started ahead of a local command before it starves
+  INJECT_BOUND: 4;        -- ring commands started ahead of a waiting local command
+  CHECK_INJECT_WAIT: true;
   TRANSIT_BOUND: 3;       -- local commands started ahead of a waiting ring command
   FENCE_BOUND: 1;         -- other commands started ahead of a waiting fence
   MARKER_LAST_ONLY: true;  -- false replays the stale-marker counterexample
@@ -30,11 +32,12 @@ type
   flit_t: 0..1;           -- header, then both page flits in one step
   marker_number_t: 0..MARKER_RESEND_LIMIT;
 
-  msg_kind_t: enum { COMMAND, MARKER };
+  msg_kind_t: enum { COMMAND, MARKER, RELEASE };
 
   msg_t: record
     kind: msg_kind_t;
     initiator: node_t;
+    starve: array [node_t] of boolean;  -- command: starving nodes it passed
     seq: seq_t;                         -- marker: number of the marker since reset
     gen: gen_t;                         -- ghost: initiator incarnation
     applied: array [node_t] of boolean; -- ghost: nodes that invalidated
@@ -77,6 +80,11 @@ type
     -- fence port
     fence_waiting: boolean;
     fence_last: boolean;
+
+    -- fairness: wait count, hold-back for a starving node, release owed
+    wait_count: 0..STARVE_THRESHOLD;
+    held: array [node_t] of boolean;
+    owes_release: boolean;
 
     -- environment budgets
     pushes_left: 0..2;
@@ -144,10 +152,37 @@ begin
   return nodes[n].queue_count > 0 & !nodes[n].purging;
 end;
 
+function held(n: node_t): boolean;
+begin
+  return exists m: node_t do nodes[n].held[m] end;
+end;
+
+function starving(n: node_t): boolean;
+begin
+  return STARVE_ENABLE
+       & local_waiting(n)
+       & nodes[n].wait_count >= STARVE_THRESHOLD;
+end;
+
+-- A starving node ignores its own hold-back, or two starving nodes that hold
+-- back for each other would both wait for good.
 function local_may_start(n: node_t): boolean;
 begin
   return local_waiting(n)
        & !nodes[n].fwd_full
+       & rx_held(n) <= 1
+       & (!held(n) | starving(n));
+end;
+
+-- A release marker goes out under the injection rule once no local command
+-- can carry the release: the queue timed out, or a new command is held back.
+function release_may_start(n: node_t): boolean;
+begin
+  return nodes[n].owes_release
+       & (nodes[n].queue_count = 0 | (held(n) & !starving(n)))
+       & !nodes[n].purging
+       & !nodes[n].fwd_full
+       & (nodes[n].engine_source = IDLE | nodes[n].engine_source = FENCE)
        & rx_held(n) <= 1;
 end;
 
@@ -173,6 +208,20 @@ end;
 procedure clear_msg(var m: msg_t);
 begin
   undefine m;
+end;
+
+procedure release_all(n: node_t);
+begin
+  for m: node_t do
+    nodes[n].held[m] := false;
+  end;
+end;
+
+procedure clear_starve(var m: msg_t);
+begin
+  for k: node_t do
+    m.starve[k] := false;
+  end;
 end;
 
 -- Ghost: a command held by a node in reset is lost, if its initiator still waits for it
@@ -204,6 +253,9 @@ begin
   end;
   undefine nodes[n].queue[nodes[n].queue_count - 1];
   nodes[n].queue_count := nodes[n].queue_count - 1;
+  if nodes[n].queue_count = 0 then
+    nodes[n].wait_count := 0;
+  end;
   nodes[n].inject_waits := 0;
 end;
 
@@ -266,6 +318,11 @@ begin
     nodes[n].inject_waits := 0;
     nodes[n].transit_waits := 0;
     nodes[n].fence_waits := 0;
+    nodes[n].wait_count := 0;
+    for m: node_t do
+      nodes[n].held[m] := false;
+    end;
+    nodes[n].owes_release := false;
   end;
   resets_left := RESET_LIMIT;
 end;
@@ -348,11 +405,14 @@ ruleset n: node_t do
     nodes[n].engine.initiator := n;
     nodes[n].engine.seq := s;
     nodes[n].engine.gen := nodes[n].gen;
+    clear_starve(nodes[n].engine);
     for m: node_t do
       nodes[n].engine.applied[m] := false;
     end;
     nodes[n].engine_source := LOCAL;
     nodes[n].fence_last := false;
+    nodes[n].wait_count := 0;
+    nodes[n].owes_release := false;
   end;
 
   rule "engine starts ring command"
@@ -362,8 +422,16 @@ ruleset n: node_t do
     & other_turn(n)
   ==>
   begin
-    count_start(n, RING);
+    nodes[n].held[nodes[n].rx[0].initiator] := false;
     nodes[n].engine := nodes[n].rx[0];
+    if starving(n) then
+      nodes[n].engine.starve[n] := true;
+      nodes[n].owes_release := true;
+    end;
+    if local_waiting(n) & nodes[n].wait_count < STARVE_THRESHOLD then
+      nodes[n].wait_count := nodes[n].wait_count + 1;
+    end;
+    count_start(n, RING);
     pop_rx(n);
     nodes[n].engine_source := RING;
     nodes[n].fence_last := false;
@@ -418,17 +486,26 @@ ruleset n: node_t do
       nodes[n].status[s] := DONE;
       advance_complete(n);
     end;
+    for m: node_t do
+      if nodes[n].rx[0].starve[m] & m != n then
+        nodes[n].held[m] := true;
+      end;
+    end;
     pop_rx(n);
   end;
 
   rule "initiator takes own marker"
     running(n)
     & nodes[n].rx_count > 0
-    & nodes[n].rx[0].kind = MARKER
+    & nodes[n].rx[0].kind != COMMAND
     & nodes[n].rx[0].initiator = n
   ==>
   begin
-    if nodes[n].purging
+    if nodes[n].rx[0].kind = MARKER then
+      release_all(n);
+    end;
+    if nodes[n].rx[0].kind = MARKER
+       & nodes[n].purging
        & nodes[n].marker_state = MARKER_OUT
        & (!MARKER_LAST_ONLY | nodes[n].rx[0].seq = nodes[n].marker_number) then
       nodes[n].purging := false;
@@ -444,12 +521,17 @@ ruleset n: node_t do
   rule "forward other marker"
     running(n)
     & nodes[n].rx_count > 0
-    & nodes[n].rx[0].kind = MARKER
+    & nodes[n].rx[0].kind != COMMAND
     & nodes[n].rx[0].initiator != n
     & nodes[n].engine_source = IDLE
     & !nodes[n].fwd_full
   ==>
   begin
+    if nodes[n].rx[0].kind = RELEASE then
+      nodes[n].held[nodes[n].rx[0].initiator] := false;
+    else
+      release_all(n);
+    end;
     nodes[n].fwd := nodes[n].rx[0];
     nodes[n].fwd_full := true;
     nodes[n].fwd_sent := 0;
@@ -470,6 +552,18 @@ ruleset n: node_t do
     nodes[n].fwd_full := true;
     nodes[n].fwd_sent := 0;
     nodes[n].marker_state := MARKER_OUT;
+  end;
+
+  rule "send release marker"
+    running(n)
+    & release_may_start(n)
+  ==>
+  begin
+    nodes[n].fwd.kind := RELEASE;
+    nodes[n].fwd.initiator := n;
+    nodes[n].fwd_full := true;
+    nodes[n].fwd_sent := 0;
+    nodes[n].owes_release := false;
   end;
 
   rule "marker timeout"
@@ -592,6 +686,11 @@ begin
     node.inject_waits := 0;
     node.transit_waits := 0;
     node.fence_waits := 0;
+    node.wait_count := 0;
+    for m: node_t do
+      node.held[m] := false;
+    end;
+    node.owes_release := false;
     node.power := IN_RESET;
   end;
 end;
@@ -626,6 +725,7 @@ begin
              & nodes[n].queue_count = 0
              & nodes[n].complete_seq = nodes[n].submit_seq
              & nodes[n].marker_state = MARKER_NONE
+             & !nodes[n].owes_release
              & ( (exists h: node_t do nodes[h].power = HELD end)
                | (nodes[n].rx_count = 0 & !nodes[n].fwd_full) ) )
          end;
@@ -682,6 +782,9 @@ end;
 
 invariant "ring never full"
   ring_occupancy() < 3 * NODE_COUNT;
+
+invariant "hold-back only for another node"
+  forall n: node_t do !nodes[n].held[n] end;
 
 invariant "complete_seq never passes submit_seq"
   forall n: node_t do live_count(n) <= LIVE_LIMIT end;

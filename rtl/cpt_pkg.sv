@@ -55,6 +55,7 @@ package cpt_pkg;
   localparam int unsigned FLIT_W = 64;
   localparam int unsigned NODE_W = 4;
   localparam int unsigned SEQ_W = 16;
+  localparam int unsigned RING_TIME_W = 20;  // TIMEOUT and the ring node's timers
   localparam int unsigned CMD_QUEUE_DEPTH = 4;
 
   // satp and hgatp modes

@@ -112,4 +112,7 @@
 #define CPT_ERROR_RING_OPCODE         0x00000010u
 #define CPT_ERROR_MASK                0x0000001Fu
 
+/* TIMEOUT */
+#define CPT_TIMEOUT_MASK              0x000FFFFFu
+
 #endif

@@ -29,11 +29,11 @@ module cpt_regs
 
     input logic [NODE_W-1:0] node_id,
 
-    output logic             regs_ring_push_valid,
-    input  logic             ring_regs_push_ready,
-    output cmd_t             regs_ring_push_cmd,
-    output logic [SEQ_W-1:0] regs_ring_push_seq,
-    output logic [     31:0] regs_ring_timeout,
+    output logic                   regs_ring_push_valid,
+    input  logic                   ring_regs_push_ready,
+    output cmd_t                   regs_ring_push_cmd,
+    output logic [      SEQ_W-1:0] regs_ring_push_seq,
+    output logic [RING_TIME_W-1:0] regs_ring_timeout,
 
     input logic             ring_regs_retire_valid,
     input logic [SEQ_W-1:0] ring_regs_retire_seq,
@@ -56,6 +56,7 @@ module cpt_regs
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4354_0100;
 
   // Register offsets
+  localparam int unsigned WORD_MSB = 6;
   localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] ADDR_NODE_ID = 12'h004;
   localparam logic [APB_ADDR_W-1:0] ADDR_CMD_BASE_LO = 12'h010;
@@ -82,71 +83,73 @@ module cpt_regs
     ACCESS_NONE
   } access_type_e;
 
-  logic                          apb_ready_q;
-  logic                          apb_access;
-  logic                          apb_read;
-  logic                          apb_write;
-  access_type_e                  access_type;
-  logic                          write_refused;
-  logic                          apb_error;
-  logic                          write_ok;
-  logic         [APB_DATA_W-1:0] read_data;
+  logic                           apb_ready_q;
+  logic                           apb_access;
+  logic                           apb_read;
+  logic                           apb_write;
+  access_type_e                   access_type;
+  logic                           write_refused;
+  logic                           apb_error;
+  logic                           write_ok;
+  logic         [ APB_DATA_W-1:0] read_data;
 
-  logic         [          19:0] base_lo_q;
-  logic         [          17:0] base_hi_q;
-  logic         [          31:0] len_lo_q;
-  logic         [          18:0] len_hi_q;
-  logic                          asid_all_q;
-  logic         [    ASID_W-1:0] asid_q;
-  logic                          vmid_all_q;
-  logic         [    VMID_W-1:0] vmid_q;
-  logic                          base_lo_write;
-  logic                          base_hi_write;
-  logic                          len_lo_write;
-  logic                          len_hi_write;
-  logic                          asid_write;
-  logic                          vmid_write;
-  logic                          timeout_write;
-  logic                          base_lo_clk;
-  logic                          base_hi_clk;
-  logic                          len_lo_clk;
-  logic                          len_hi_clk;
-  logic                          asid_clk;
-  logic                          vmid_clk;
-  logic                          timeout_clk;
-  logic         [          31:0] timeout_q;
+  logic         [           19:0] base_lo_q;
+  logic         [           17:0] base_hi_q;
+  logic         [           31:0] len_lo_q;
+  logic         [           18:0] len_hi_q;
+  logic                           len_lo_zero_q;
+  logic                           len_offset_zero_q;
+  logic                           len_hi_zero_q;
+  logic                           asid_all_q;
+  logic         [     ASID_W-1:0] asid_q;
+  logic                           vmid_all_q;
+  logic         [     VMID_W-1:0] vmid_q;
+  logic                           base_lo_write;
+  logic                           base_hi_write;
+  logic                           len_lo_write;
+  logic                           len_hi_write;
+  logic                           asid_write;
+  logic                           vmid_write;
+  logic                           timeout_write;
+  logic                           base_lo_clk;
+  logic                           base_hi_clk;
+  logic                           len_lo_clk;
+  logic                           len_hi_clk;
+  logic                           asid_clk;
+  logic                           vmid_clk;
+  logic                           timeout_clk;
+  logic         [RING_TIME_W-1:0] timeout_q;
 
-  cmd_op_e                       push_op;
-  logic                          push_op_known;
-  logic                          push_allowed;
-  logic                          op_write;
-  logic         [     LEN_W-1:0] length;
-  logic         [      PN_W+1:0] last_page_sum;
-  logic         [      PN_W-1:0] base_page;
-  logic         [      PN_W-1:0] first_page;
-  logic         [      PN_W-1:0] last_page;
+  cmd_op_e                        push_op;
+  logic                           push_op_known;
+  logic                           push_allowed;
+  logic                           op_write;
+  logic         [      LEN_W-1:0] length;
+  logic         [       PN_W+1:0] last_page_sum;
+  logic         [       PN_W-1:0] base_page;
+  logic         [       PN_W-1:0] first_page;
+  logic         [       PN_W-1:0] last_page;
 
-  logic         [     SEQ_W-1:0] submit_seq_q;
-  logic         [     SEQ_W-1:0] complete_seq_q;
-  logic         [     SEQ_W-1:0] retired_seq_q;
-  logic         [     SEQ_W-1:0] failed_seq_q;
-  logic         [     SEQ_W-1:0] next_complete_seq;
-  logic         [     SEQ_W-1:0] window_used;
-  logic         [SEQ_WINDOW-1:0] failed_map_q;
-  logic                          fail_pending_q;
-  logic                          fail_ack;
-  logic                          complete_step;
-  logic                          fail_step;
-  logic                          next_failed;
+  logic         [      SEQ_W-1:0] submit_seq_q;
+  logic         [      SEQ_W-1:0] complete_seq_q;
+  logic         [     WINDOW_W:0] retired_ahead_q;
+  logic         [      SEQ_W-1:0] next_complete_seq;
+  logic         [      SEQ_W-1:0] window_used;
+  logic         [ SEQ_WINDOW-1:0] failed_map_q;
+  logic                           fail_pending_q;
+  logic                           fail_ack;
+  logic                           complete_step;
+  logic                           fail_step;
+  logic                           next_failed;
 
-  logic         [     IRQ_W-1:0] irq_status_q;
-  logic         [     IRQ_W-1:0] irq_enable_q;
-  logic         [     IRQ_W-1:0] irq_set;
-  logic         [     IRQ_W-1:0] irq_clear;
-  logic         [   ERROR_W-1:0] error_q;
-  logic         [   ERROR_W-1:0] error_set;
-  logic         [   ERROR_W-1:0] error_clear;
-  logic         [APB_DATA_W-1:0] status_value;
+  logic         [      IRQ_W-1:0] irq_status_q;
+  logic         [      IRQ_W-1:0] irq_enable_q;
+  logic         [      IRQ_W-1:0] irq_set;
+  logic         [      IRQ_W-1:0] irq_clear;
+  logic         [    ERROR_W-1:0] error_q;
+  logic         [    ERROR_W-1:0] error_set;
+  logic         [    ERROR_W-1:0] error_clear;
+  logic         [ APB_DATA_W-1:0] status_value;
 
   // APB handshake
   always_ff @(posedge clk or negedge rst_n) begin
@@ -245,14 +248,28 @@ module cpt_regs
     else base_hi_q <= pwdata[17:0];
   end
 
+  // Zero flags of the length are kept with it, to take the wide compares
+  // off the push path
   always_ff @(posedge len_lo_clk or negedge rst_n) begin
-    if (!rst_n) len_lo_q <= '0;
-    else len_lo_q <= pwdata;
+    if (!rst_n) begin
+      len_lo_q <= '0;
+      len_lo_zero_q <= 1'b1;
+      len_offset_zero_q <= 1'b1;
+    end else begin
+      len_lo_q <= pwdata;
+      len_lo_zero_q <= pwdata == '0;
+      len_offset_zero_q <= pwdata[11:0] == '0;
+    end
   end
 
   always_ff @(posedge len_hi_clk or negedge rst_n) begin
-    if (!rst_n) len_hi_q <= '0;
-    else len_hi_q <= pwdata[18:0];
+    if (!rst_n) begin
+      len_hi_q <= '0;
+      len_hi_zero_q <= 1'b1;
+    end else begin
+      len_hi_q <= pwdata[18:0];
+      len_hi_zero_q <= pwdata[18:0] == '0;
+    end
   end
 
   always_ff @(posedge asid_clk or negedge rst_n) begin
@@ -277,7 +294,7 @@ module cpt_regs
 
   always_ff @(posedge timeout_clk or negedge rst_n) begin
     if (!rst_n) timeout_q <= '0;
-    else timeout_q <= pwdata;
+    else timeout_q <= pwdata[RING_TIME_W-1:0];
   end
 
   assign regs_ring_timeout = timeout_q;
@@ -295,8 +312,8 @@ module cpt_regs
 
   // Last page of base + length - 1, summed in pages two bits wider than a
   // page number, so a carry past the top of the address space saturates
-  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length[LEN_W-1:12]) -
-      (PN_W + 2)'(length[11:0] == '0);
+  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length[LEN_W-1:12]) +
+      {(PN_W + 2){len_offset_zero_q}};
 
   always_comb begin
     first_page = base_page;
@@ -304,7 +321,7 @@ module cpt_regs
     unique case (push_op)
       OP_INV_RANGE, OP_INV_GPA: begin
         if (push_op == OP_INV_RANGE) first_page = {2'b00, base_page[VPN_W-1:0]};
-        if (length == '0) begin
+        if (len_lo_zero_q && len_hi_zero_q) begin
           last_page = first_page;
         end else if (last_page_sum[PN_W+1:PN_W] != '0) begin
           last_page = '1;
@@ -336,16 +353,15 @@ module cpt_regs
   assign fail_ack = write_ok && (paddr == ADDR_FAIL_ACK) && pwdata[0] && fail_pending_q;
   assign next_complete_seq = complete_seq_q + 1'b1;
   assign next_failed = failed_map_q[next_complete_seq[WINDOW_W-1:0]];
-  assign complete_step = !fail_pending_q && (complete_seq_q != retired_seq_q) && !next_failed;
-  assign fail_step = !fail_pending_q && (complete_seq_q != retired_seq_q) && next_failed;
+  assign complete_step = !fail_pending_q && (retired_ahead_q != '0) && !next_failed;
+  assign fail_step = !fail_pending_q && (retired_ahead_q != '0) && next_failed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      submit_seq_q   <= '0;
+      submit_seq_q <= '0;
       complete_seq_q <= '0;
-      retired_seq_q  <= '0;
-      failed_seq_q   <= '0;
-      failed_map_q   <= '0;
+      retired_ahead_q <= '0;
+      failed_map_q <= '0;
       fail_pending_q <= 1'b0;
     end else begin
       if (op_write) begin
@@ -353,17 +369,19 @@ module cpt_regs
       end
 
       if (ring_regs_retire_valid) begin
-        retired_seq_q <= ring_regs_retire_seq;
         failed_map_q[ring_regs_retire_seq[WINDOW_W-1:0]] <= ring_regs_retire_failed;
       end
 
+      // Retired commands not yet past COMPLETE_SEQ; the ring node retires in order
+      retired_ahead_q <= retired_ahead_q + (WINDOW_W + 1)'(ring_regs_retire_valid) -
+          (WINDOW_W + 1)'(fail_ack || complete_step);
+
       if (fail_ack) begin
-        complete_seq_q <= failed_seq_q;
+        complete_seq_q <= next_complete_seq;
         fail_pending_q <= 1'b0;
       end else if (complete_step) begin
         complete_seq_q <= next_complete_seq;
       end else if (fail_step) begin
-        failed_seq_q   <= next_complete_seq;
         fail_pending_q <= 1'b1;
       end
     end
@@ -391,9 +409,9 @@ module cpt_regs
 
   assign irq = |(irq_status_q & irq_enable_q);
 
-  // Read data
+  // Status
   assign status_value = {
-    failed_seq_q,
+    fail_pending_q ? next_complete_seq : SEQ_W'(0),
     9'd0,
     fail_pending_q,
     ring_regs_purging,
@@ -402,24 +420,26 @@ module cpt_regs
     ring_regs_queue_count
   };
 
+  // Read data, decoded on the word index alone. An unmapped address gets
+  // PSLVERR, so its data is don't-care.
   always_comb begin
     read_data = '0;
-    unique case (paddr)
-      ADDR_ID: read_data = ID_VALUE;
-      ADDR_NODE_ID: read_data = APB_DATA_W'(node_id);
-      ADDR_CMD_BASE_LO: read_data = {base_lo_q, 12'h000};
-      ADDR_CMD_BASE_HI: read_data = APB_DATA_W'(base_hi_q);
-      ADDR_CMD_LEN_LO: read_data = len_lo_q;
-      ADDR_CMD_LEN_HI: read_data = APB_DATA_W'(len_hi_q);
-      ADDR_CMD_ASID: read_data = APB_DATA_W'({asid_all_q, asid_q});
-      ADDR_CMD_VMID: read_data = APB_DATA_W'({vmid_all_q, 2'b00, vmid_q});
-      ADDR_SUBMIT_SEQ: read_data = APB_DATA_W'(submit_seq_q);
-      ADDR_COMPLETE_SEQ: read_data = APB_DATA_W'(complete_seq_q);
-      ADDR_STATUS: read_data = status_value;
-      ADDR_IRQ_STATUS: read_data = APB_DATA_W'(irq_status_q);
-      ADDR_IRQ_ENABLE: read_data = APB_DATA_W'(irq_enable_q);
-      ADDR_TIMEOUT: read_data = timeout_q;
-      ADDR_ERROR: read_data = APB_DATA_W'(error_q);
+    unique case (paddr[WORD_MSB:2])
+      ADDR_ID[WORD_MSB:2]: read_data = ID_VALUE;
+      ADDR_NODE_ID[WORD_MSB:2]: read_data = APB_DATA_W'(node_id);
+      ADDR_CMD_BASE_LO[WORD_MSB:2]: read_data = {base_lo_q, 12'h000};
+      ADDR_CMD_BASE_HI[WORD_MSB:2]: read_data = APB_DATA_W'(base_hi_q);
+      ADDR_CMD_LEN_LO[WORD_MSB:2]: read_data = len_lo_q;
+      ADDR_CMD_LEN_HI[WORD_MSB:2]: read_data = APB_DATA_W'(len_hi_q);
+      ADDR_CMD_ASID[WORD_MSB:2]: read_data = APB_DATA_W'({asid_all_q, asid_q});
+      ADDR_CMD_VMID[WORD_MSB:2]: read_data = APB_DATA_W'({vmid_all_q, 2'b00, vmid_q});
+      ADDR_SUBMIT_SEQ[WORD_MSB:2]: read_data = APB_DATA_W'(submit_seq_q);
+      ADDR_COMPLETE_SEQ[WORD_MSB:2]: read_data = APB_DATA_W'(complete_seq_q);
+      ADDR_STATUS[WORD_MSB:2]: read_data = status_value;
+      ADDR_IRQ_STATUS[WORD_MSB:2]: read_data = APB_DATA_W'(irq_status_q);
+      ADDR_IRQ_ENABLE[WORD_MSB:2]: read_data = APB_DATA_W'(irq_enable_q);
+      ADDR_TIMEOUT[WORD_MSB:2]: read_data = APB_DATA_W'(timeout_q);
+      ADDR_ERROR[WORD_MSB:2]: read_data = APB_DATA_W'(error_q);
       default: read_data = '0;
     endcase
   end

@@ -7,7 +7,9 @@
 // holds at most three commands. After reset the node purges the ring with a
 // numbered marker and starts none of its own commands until the last marker
 // it sent comes back. Marker numbers run on across core resets, so a marker
-// of an earlier incarnation can never end a later purge.
+// of an earlier incarnation can never end a later purge. A node whose queued
+// command has waited past the threshold marks the ring commands it passes, and
+// their initiators hold back their own injections until it has injected.
 
 module cpt_ring_node
   import cpt_pkg::*;
@@ -27,18 +29,18 @@ module cpt_ring_node
     output logic [FLIT_W-1:0] ring_out_flit,
     output logic              ring_out_start,
 
-    input  logic             regs_ring_push_valid,
-    output logic             ring_regs_push_ready,
-    input  cmd_t             regs_ring_push_cmd,
-    input  logic [SEQ_W-1:0] regs_ring_push_seq,
-    input  logic [     31:0] regs_ring_timeout,
-    output logic             ring_regs_retire_valid,
-    output logic [SEQ_W-1:0] ring_regs_retire_seq,
-    output logic             ring_regs_retire_failed,
-    output logic [      2:0] ring_regs_queue_count,
-    output logic             ring_regs_in_flight,
-    output logic             ring_regs_purging,
-    output logic [      1:0] ring_regs_error,
+    input  logic                   regs_ring_push_valid,
+    output logic                   ring_regs_push_ready,
+    input  cmd_t                   regs_ring_push_cmd,
+    input  logic [      SEQ_W-1:0] regs_ring_push_seq,
+    input  logic [RING_TIME_W-1:0] regs_ring_timeout,
+    output logic                   ring_regs_retire_valid,
+    output logic [      SEQ_W-1:0] ring_regs_retire_seq,
+    output logic                   ring_regs_retire_failed,
+    output logic [            2:0] ring_regs_queue_count,
+    output logic                   ring_regs_in_flight,
+    output logic                   ring_regs_purging,
+    output logic [            1:0] ring_regs_error,
 
     output logic ring_sd_cmd_valid,
     input  logic sd_ring_cmd_ready,
@@ -51,13 +53,20 @@ module cpt_ring_node
   localparam int unsigned QUEUE_W = $clog2(CMD_QUEUE_DEPTH);
   localparam int unsigned LIVE_W = $clog2(LIVE_MAX);
   localparam int unsigned COUNT_W = 3;
-  localparam int unsigned TIME_W = 32;
+  localparam int unsigned TIME_W = RING_TIME_W;
+  localparam int unsigned MASK_W = 2 ** NODE_W;
+
+  // Ring commands started ahead of an eligible queued command before the
+  // node starts marking. The bound in the interface specification needs it
+  // above the ring size less one.
+  localparam int unsigned STARVE_THRESHOLD = 32;
+  localparam int unsigned WAIT_W = $clog2(STARVE_THRESHOLD + 1);
 
   // Marker resend interval while TIMEOUT is 0. It must stay above the slowest
   // marker round trip, about 29,000 cycles with six commands of 300 cycles
   // ahead of it at each of 16 nodes, or a purge behind a busy ring would
   // never end.
-  localparam logic [TIME_W-1:0] MARKER_RESEND_CYCLES = 32'd65_536;
+  localparam logic [TIME_W-1:0] MARKER_RESEND_CYCLES = TIME_W'(65_536);
 
   typedef struct packed {
     logic [2:0]        op;
@@ -68,13 +77,15 @@ module cpt_ring_node
     logic [SEQ_W-1:0]  seq;
     logic [ASID_W-1:0] asid;
     logic [VMID_W-1:0] vmid;
-    logic [7:0]        reserved;
+    logic              release_marker;
+    logic [6:0]        reserved;
   } ring_header_t;
 
   typedef struct packed {
-    ring_header_t    header;
-    logic [PN_W-1:0] first_page;
-    logic [PN_W-1:0] last_page;
+    ring_header_t      header;
+    logic [MASK_W-1:0] starve;
+    logic [PN_W-1:0]   first_page;
+    logic [PN_W-1:0]   last_page;
   } ring_msg_t;
 
   typedef enum logic [1:0] {
@@ -90,11 +101,12 @@ module cpt_ring_node
     MARKER_OUT
   } marker_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     LOAD_NONE,
     LOAD_MARKER,
     LOAD_LOCAL,
-    LOAD_RING
+    LOAD_RING,
+    LOAD_RELEASE
   } load_e;
 
   logic                                            running_q;
@@ -106,6 +118,7 @@ module cpt_ring_node
   ring_header_t                                    rx_head_header;
   logic          [           PN_W-1:0]             rx_head_first_page;
   logic          [           PN_W-1:0]             rx_head_last_page;
+  logic          [         MASK_W-1:0]             rx_head_starve;
   logic                                            rx_head_pop;
   logic          [                1:0]             rx_held;
   logic                                            rx_error_partial;
@@ -126,10 +139,14 @@ module cpt_ring_node
   logic          [       LIVE_MAX-1:0][TIME_W-1:0] stamp_q;
   logic          [       LIVE_MAX-1:0]             stamp_write;
   logic          [       LIVE_MAX-1:0]             stamp_clk;
-  logic          [         TIME_W-1:0]             head_age;
+  logic          [         TIME_W-1:0]             head_stamp_q;
+  logic                                            head_moved_q;
+  logic                                            head_over;
+  logic                                            marker_over;
   logic                                            push;
   logic                                            timeout_enabled;
-  logic                                            timeout_hit;
+  logic                                            timeout_due_q;
+  logic                                            queue_expiring;
 
   // Retirement
   logic                                            return_outstanding;
@@ -148,8 +165,22 @@ module cpt_ring_node
   logic          [          SEQ_W-1:0]             marker_number_q;
   logic                                            marker_sent;
   logic          [         TIME_W-1:0]             marker_stamp_q;
-  logic          [         TIME_W-1:0]             marker_interval;
+  logic          [         TIME_W-1:0]             marker_age;
   logic                                            marker_timeout;
+  logic                                            marker_timeout_q;
+
+  // Fairness
+  logic          [         WAIT_W-1:0]             wait_count_q;
+  logic          [         MASK_W-1:0]             hold_mask_q;
+  logic                                            owes_release_q;
+  logic          [         MASK_W-1:0]             node_bit;
+  logic                                            local_eligible;
+  logic                                            starving;
+  logic                                            held_back;
+  logic                                            release_due;
+  logic                                            ring_start;
+  logic                                            own_return_take;
+  logic                                            marker_take;
 
   // Hold register
   hold_state_e                                     hold_state_q;
@@ -186,6 +217,7 @@ module cpt_ring_node
       .rx_head_header    (rx_head_flit),
       .rx_head_first_page(rx_head_first_page),
       .rx_head_last_page (rx_head_last_page),
+      .rx_head_starve    (rx_head_starve),
       .rx_head_pop       (rx_head_pop),
       .rx_held           (rx_held),
       .rx_error_partial  (rx_error_partial),
@@ -241,10 +273,20 @@ module cpt_ring_node
     assign stamp_q[i] = entry_q;
   end
 
-  // Timeout of the oldest command, queued or on the ring
+  // Push time of the oldest command, copied every cycle so that the age
+  // compare starts from flops. The copy lags a cycle behind a move of the
+  // head, and the compare skips that cycle.
+  always_ff @(posedge clk) begin
+    head_stamp_q <= stamp_q[live_head_q[LIVE_W-1:0]];
+  end
+
+  // Age compares start from flops and end in flags, so a timeout is seen a
+  // cycle late
   assign timeout_enabled = regs_ring_timeout != '0;
-  assign head_age = now_q - stamp_q[live_head_q[LIVE_W-1:0]];
-  assign timeout_hit = timeout_enabled && (live_count != '0) && (head_age >= regs_ring_timeout);
+  assign head_over = (now_q - head_stamp_q) >= regs_ring_timeout;
+  assign marker_age = now_q - marker_stamp_q;
+  assign marker_over = timeout_enabled ? (marker_age >= regs_ring_timeout) :
+      (marker_age >= MARKER_RESEND_CYCLES);
 
   // Own returns. A return retires every older outstanding command as failed,
   // one per cycle, before it retires itself from the buffer head.
@@ -254,30 +296,56 @@ module cpt_ring_node
   assign own_return_drop = rx_head_own && !rx_head_marker && !return_retire;
   assign own_marker_take = rx_head_own && rx_head_marker;
   assign purge_done = own_marker_take && purging_q && (marker_state_q == MARKER_OUT) &&
-      (rx_head_header.seq == marker_number_q);
+      !rx_head_header.release_marker && (rx_head_header.seq == marker_number_q);
 
-  assign timeout_retire = !return_retire && timeout_hit;
+  // A retirement or a first push moves the head, which drops the flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_moved_q  <= 1'b0;
+      timeout_due_q <= 1'b0;
+    end else begin
+      head_moved_q <= retire || (push && (live_count == '0));
+      if (retire || (push && (live_count == '0)) || head_moved_q) begin
+        timeout_due_q <= 1'b0;
+      end else begin
+        timeout_due_q <= head_over && timeout_enabled && (live_count != '0);
+      end
+    end
+  end
+
+  assign timeout_retire = !return_retire && timeout_due_q && timeout_enabled;
   assign retire = return_retire || timeout_retire;
   assign retire_queued = timeout_retire && (sent_count_q == '0);
+  assign queue_expiring = timeout_due_q && timeout_enabled && (sent_count_q == '0);
 
   assign ring_regs_retire_valid = retire;
   assign ring_regs_retire_seq = live_head_q;
   assign ring_regs_retire_failed = timeout_retire || (return_distance != '0);
 
-  // Hold register loading: own marker, then a local command, then the head of
-  // the receive buffer. A marker, first send or resend, starts under the same
-  // rule as a local command: hold register empty (no ring command in the
-  // engine, nothing to forward) and at most one command in the receive
-  // buffer, counting one still arriving. That keeps the ring from filling.
+  // Starvation state
+  assign node_bit = MASK_W'(1) << node_id;
+  assign local_eligible = !purging_q && (queue_count_q != '0) &&
+      (sent_count_q != COUNT_W'(MAX_OUTSTANDING));
+  assign starving = local_eligible && (wait_count_q == WAIT_W'(STARVE_THRESHOLD));
+  assign held_back = (hold_mask_q != '0) && !starving;
+  // A release goes out once no local command can carry it, also when a new
+  // push finds the node held back, or two such nodes could hold each other.
+  assign release_due = owes_release_q && !purging_q && ((queue_count_q == '0) || held_back);
+
+  // Hold register loading: own marker, then a local command, then a release
+  // marker, then the head of the receive buffer. Markers and local commands
+  // start only with the hold register empty (no ring command in the engine,
+  // nothing to forward) and at most one command in the receive buffer,
+  // counting one still arriving. That keeps the ring from filling.
   always_comb begin
     load = LOAD_NONE;
     if (hold_state_q == HOLD_EMPTY) begin
       if ((marker_state_q == MARKER_SEND) && (rx_held <= 2'd1)) begin
         load = LOAD_MARKER;
-      end else if (!purging_q && (queue_count_q != '0) &&
-                   (sent_count_q != COUNT_W'(MAX_OUTSTANDING)) &&
-                   (rx_held <= 2'd1) && !retire_queued) begin
+      end else if (local_eligible && (rx_held <= 2'd1) && !queue_expiring && !held_back) begin
         load = LOAD_LOCAL;
+      end else if (release_due && (rx_held <= 2'd1)) begin
+        load = LOAD_RELEASE;
       end else if (rx_head_valid && !rx_head_own) begin
         load = LOAD_RING;
       end
@@ -287,6 +355,42 @@ module cpt_ring_node
   assign hold_load = load != LOAD_NONE;
   assign rx_head_pop = (load == LOAD_RING) || own_marker_take || own_return_drop ||
       (return_retire && (return_distance == '0));
+  assign ring_start = (load == LOAD_RING) && !rx_head_marker;
+  assign own_return_take = rx_head_pop && rx_head_own && !rx_head_marker;
+  assign marker_take = rx_head_pop && rx_head_marker;
+
+  // Wait count, starvation marks and hold-back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q   <= '0;
+      owes_release_q <= 1'b0;
+      hold_mask_q    <= '0;
+    end else begin
+      if ((load == LOAD_LOCAL) || (queue_count_q == '0) || purging_q) begin
+        wait_count_q <= '0;
+      end else if (ring_start && local_eligible && !starving) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+
+      if ((load == LOAD_LOCAL) || (load == LOAD_RELEASE)) begin
+        owes_release_q <= 1'b0;
+      end else if (ring_start && starving) begin
+        owes_release_q <= 1'b1;
+      end
+
+      // A purge marker may follow a reset that lost a release, so it clears
+      // every bit. A release marker clears only its sender's.
+      if (marker_take && !rx_head_header.release_marker) begin
+        hold_mask_q <= '0;
+      end else if (marker_take) begin
+        hold_mask_q[rx_head_header.initiator] <= 1'b0;
+      end else if (own_return_take) begin
+        hold_mask_q <= hold_mask_q | (rx_head_starve & ~node_bit);
+      end else if (ring_start) begin
+        hold_mask_q[rx_head_header.initiator] <= 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     hold_d = '0;
@@ -294,6 +398,11 @@ module cpt_ring_node
       LOAD_MARKER: begin
         hold_d.header.initiator = node_id;
         hold_d.header.seq = marker_count_q;
+      end
+      LOAD_RELEASE: begin
+        hold_d.header.initiator = node_id;
+        hold_d.header.seq = marker_count_q;
+        hold_d.header.release_marker = 1'b1;
       end
       LOAD_LOCAL: begin
         hold_d.header.op = 3'(queue_head_cmd.op);
@@ -309,6 +418,7 @@ module cpt_ring_node
       end
       default: begin
         hold_d.header = rx_head_header;
+        hold_d.starve = rx_head_starve | (starving ? node_bit : '0);
         hold_d.first_page = rx_head_first_page;
         hold_d.last_page = rx_head_last_page;
       end
@@ -352,7 +462,7 @@ module cpt_ring_node
   always_comb begin
     unique case (flit_count_q)
       2'd0: ring_out_flit = FLIT_W'(hold_q.header);
-      2'd1: ring_out_flit = FLIT_W'(hold_q.first_page);
+      2'd1: ring_out_flit = FLIT_W'({hold_q.starve, hold_q.first_page});
       default: ring_out_flit = FLIT_W'(hold_q.last_page);
     endcase
   end
@@ -364,7 +474,7 @@ module cpt_ring_node
     end else begin
       unique case (hold_state_q)
         HOLD_EMPTY: begin
-          if (load == LOAD_MARKER || (load == LOAD_RING && rx_head_marker)) begin
+          if (load == LOAD_MARKER || load == LOAD_RELEASE || (load == LOAD_RING && rx_head_marker)) begin
             hold_state_q <= HOLD_SEND;
           end else if (hold_load) begin
             hold_state_q <= HOLD_OFFER;
@@ -409,17 +519,22 @@ module cpt_ring_node
 
   // Purge. A lost marker is sent again even with TIMEOUT at its reset value
   // of 0, or the purge and every queued command would wait for good.
-  assign marker_interval = timeout_enabled ? regs_ring_timeout : MARKER_RESEND_CYCLES;
-  assign marker_timeout = (marker_state_q == MARKER_OUT) &&
-      ((now_q - marker_stamp_q) >= marker_interval);
+  assign marker_timeout = marker_timeout_q && (marker_state_q == MARKER_OUT);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      purging_q       <= 1'b1;
-      marker_state_q  <= MARKER_SEND;
-      marker_number_q <= '0;
-      marker_stamp_q  <= '0;
+      purging_q        <= 1'b1;
+      marker_state_q   <= MARKER_SEND;
+      marker_number_q  <= '0;
+      marker_stamp_q   <= '0;
+      marker_timeout_q <= 1'b0;
     end else begin
+      if ((marker_state_q != MARKER_OUT) || purge_done || marker_timeout) begin
+        marker_timeout_q <= 1'b0;
+      end else begin
+        marker_timeout_q <= marker_over;
+      end
+
       if (purge_done) begin
         purging_q      <= 1'b0;
         marker_state_q <= MARKER_IDLE;

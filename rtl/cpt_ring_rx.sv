@@ -9,7 +9,9 @@
 
 module cpt_ring_rx
   import cpt_pkg::*;
-(
+#(
+    parameter int unsigned MASK_W = 2 ** NODE_W
+) (
     input logic clk,
     input logic rst_n,
 
@@ -22,6 +24,7 @@ module cpt_ring_rx
     output logic [FLIT_W-1:0] rx_head_header,
     output logic [  PN_W-1:0] rx_head_first_page,
     output logic [  PN_W-1:0] rx_head_last_page,
+    output logic [MASK_W-1:0] rx_head_starve,
     input  logic              rx_head_pop,
     output logic [       1:0] rx_held,
 
@@ -32,33 +35,38 @@ module cpt_ring_rx
   localparam int unsigned PLACES = 2;
   localparam int unsigned OP_LSB = 61;
 
+  // The first-page flit carries the starvation mask above the page. Header
+  // bits 6:0 are reserved and not kept.
+  localparam int unsigned FIRST_W = PN_W + MASK_W;
+  localparam int unsigned HEADER_LSB = 7;
+
   typedef enum logic [1:0] {
     PART_NONE,
     PART_HEADER,
     PART_FIRST
   } part_e;
 
-  logic                           running_q;
-  logic                           head_q;
-  logic  [       1:0]             count_q;
-  part_e                          part_q;
-  logic                           take;
-  logic                           build_place;
-  logic  [       2:0]             flit_op;
-  logic                           take_header;
-  logic                           take_first;
-  logic                           take_last;
-  logic                           complete;
+  logic                                    running_q;
+  logic                                    head_q;
+  logic  [       1:0]                      count_q;
+  part_e                                   part_q;
+  logic                                    take;
+  logic                                    build_place;
+  logic  [       2:0]                      flit_op;
+  logic                                    take_header;
+  logic                                    take_first;
+  logic                                    take_last;
+  logic                                    complete;
 
-  logic  [PLACES-1:0][FLIT_W-1:0] header_q;
-  logic  [PLACES-1:0][  PN_W-1:0] first_page_q;
-  logic  [PLACES-1:0][  PN_W-1:0] last_page_q;
-  logic  [PLACES-1:0]             header_write;
-  logic  [PLACES-1:0]             first_write;
-  logic  [PLACES-1:0]             last_write;
-  logic  [PLACES-1:0]             header_clk;
-  logic  [PLACES-1:0]             first_clk;
-  logic  [PLACES-1:0]             last_clk;
+  logic  [PLACES-1:0][FLIT_W-1:HEADER_LSB] header_q;
+  logic  [PLACES-1:0][        FIRST_W-1:0] first_flit_q;
+  logic  [PLACES-1:0][           PN_W-1:0] last_page_q;
+  logic  [PLACES-1:0]                      header_write;
+  logic  [PLACES-1:0]                      first_write;
+  logic  [PLACES-1:0]                      last_write;
+  logic  [PLACES-1:0]                      header_clk;
+  logic  [PLACES-1:0]                      first_clk;
+  logic  [PLACES-1:0]                      last_clk;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,16 +136,16 @@ module cpt_ring_rx
         .gated_clk(last_clk[p])
     );
 
-    logic [FLIT_W-1:0] place_header_q;
-    logic [  PN_W-1:0] place_first_q;
-    logic [  PN_W-1:0] place_last_q;
+    logic [FLIT_W-1:HEADER_LSB] place_header_q;
+    logic [FIRST_W-1:0] place_first_q;
+    logic [PN_W-1:0] place_last_q;
 
     always_ff @(posedge header_clk[p]) begin
-      place_header_q <= ring_in_flit;
+      place_header_q <= ring_in_flit[FLIT_W-1:HEADER_LSB];
     end
 
     always_ff @(posedge first_clk[p]) begin
-      place_first_q <= ring_in_flit[PN_W-1:0];
+      place_first_q <= ring_in_flit[FIRST_W-1:0];
     end
 
     always_ff @(posedge last_clk[p]) begin
@@ -145,14 +153,15 @@ module cpt_ring_rx
     end
 
     assign header_q[p] = place_header_q;
-    assign first_page_q[p] = place_first_q;
+    assign first_flit_q[p] = place_first_q;
     assign last_page_q[p] = place_last_q;
   end
 
   // Head
   assign rx_head_valid = count_q != '0;
-  assign rx_head_header = header_q[head_q];
-  assign rx_head_first_page = first_page_q[head_q];
+  assign rx_head_header = {header_q[head_q], HEADER_LSB'(0)};
+  assign rx_head_first_page = first_flit_q[head_q][PN_W-1:0];
+  assign rx_head_starve = first_flit_q[head_q][PN_W+:MASK_W];
   assign rx_head_last_page = last_page_q[head_q];
   assign rx_held = count_q + {1'b0, part_q != PART_NONE};
 

@@ -149,7 +149,7 @@ module cpt_top
   logic                                       ring_regs_push_ready;
   cmd_t                                       regs_ring_push_cmd;
   logic         [     SEQ_W-1:0]              regs_ring_push_seq;
-  logic         [          31:0]              regs_ring_timeout;
+  logic         [RING_TIME_W-1:0]              regs_ring_timeout;
   logic                                       ring_regs_retire_valid;
   logic         [     SEQ_W-1:0]              ring_regs_retire_seq;
   logic                                       ring_regs_retire_failed;

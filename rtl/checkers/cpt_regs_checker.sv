@@ -27,8 +27,7 @@ module cpt_regs_checker
 
     input logic [SEQ_W-1:0] submit_seq_q,
     input logic [SEQ_W-1:0] complete_seq_q,
-    input logic [SEQ_W-1:0] retired_seq_q,
-    input logic [SEQ_W-1:0] failed_seq_q,
+    input logic [SEQ_W-1:0] failed_seq,
     input logic             fail_pending_q,
     input logic             fail_ack,
     input logic [     31:0] timeout_q,
@@ -39,6 +38,14 @@ module cpt_regs_checker
 );
 
   localparam int unsigned SEQ_WINDOW = 8;
+
+  logic [SEQ_W-1:0] retired_seq_q;
+
+  // Last sequence number retired by the ring node
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retired_seq_q <= '0;
+    else if (ring_regs_retire_valid) retired_seq_q <= ring_regs_retire_seq;
+  end
 
   logic access;
   logic mapped;
@@ -123,9 +130,9 @@ module cpt_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (retired_seq_q - complete_seq_q) <= (submit_seq_q - complete_seq_q));
 
-  a_stopped_below_failure :
+  a_failed_seq_shown :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fail_pending_q |-> complete_seq_q + 1'b1 == failed_seq_q);
+      failed_seq == (fail_pending_q ? complete_seq_q + 1'b1 : '0));
 
   a_held_until_ack :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,8 +143,8 @@ module cpt_regs_checker
   a_ack_steps_over :
   assert property (@(posedge clk) disable iff (!rst_n)
       fail_ack |=> !fail_pending_q && complete_seq_q == $past(
-      failed_seq_q
-  ));
+      complete_seq_q
+  ) + 1'b1);
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
@@ -162,8 +169,7 @@ bind cpt_regs cpt_regs_checker u_regs_checker (
     .irq(irq),
     .submit_seq_q(submit_seq_q),
     .complete_seq_q(complete_seq_q),
-    .retired_seq_q(retired_seq_q),
-    .failed_seq_q(failed_seq_q),
+    .failed_seq(status_value[31:16]),
     .fail_pending_q(fail_pending_q),
     .fail_ack(fail_ack),
     .timeout_q(timeout_q),

@@ -36,12 +36,27 @@ module cpt_ring_node_checker
     input logic [2:0] sent_count,
     input logic [2:0] queue_count,
     input logic       purging,
-    input logic [1:0] load
+    input logic [2:0] load,
+
+    input logic        local_eligible,
+    input logic        starving,
+    input logic        ring_start,
+    input logic        marker_take,
+    input logic [15:0] hold_mask,
+    input logic [ 5:0] wait_count,
+    input logic        hold_starve_own
 );
 
   localparam logic [1:0] HOLD_EMPTY = 2'd0;
-  localparam logic [1:0] LOAD_MARKER = 2'd1;
-  localparam logic [1:0] LOAD_LOCAL = 2'd2;
+  localparam logic [2:0] LOAD_MARKER = 3'd1;
+  localparam logic [2:0] LOAD_LOCAL = 3'd2;
+  localparam logic [2:0] LOAD_RELEASE = 3'd4;
+
+  // Injection bound of the interface specification for a 16-node ring,
+  // T + 3N - 1 + floor((N - 1)(T(O + 1) + 3N - 1) / (T - N + 1)) with
+  // T = 32 and O = 4. Smaller rings have smaller bounds.
+  localparam int unsigned STARVE_THRESHOLD = 32;
+  localparam int unsigned INJECT_BOUND = 261;
   localparam int unsigned OP_LSB = 61;
   localparam int unsigned INITIATOR_LSB = 54;
   localparam int unsigned SEQ_LSB = 38;
@@ -56,6 +71,7 @@ module cpt_ring_node_checker
   logic [SEQ_W-1:0] own_marker_seq;
   logic             marker_seen_q;
   logic [SEQ_W-1:0] marker_sent_q;
+  logic [     15:0] inject_wait_q;
 
   assign flit_sent = ring_out_valid && ring_out_ready;
   assign own_marker_sent = flit_sent && ring_out_start && (ring_out_flit[OP_LSB+:3] == 3'd0) &&
@@ -70,7 +86,16 @@ module cpt_ring_node_checker
       flits_left_q   <= '0;
       retired_once_q <= 1'b0;
       last_retired_q <= '0;
+      inject_wait_q  <= '0;
     end else begin
+      // Ring commands started ahead of an eligible queued command. A marker
+      // means a reset somewhere, which the bound leaves out.
+      if (load == LOAD_LOCAL || queue_count == 3'd0 || purging || marker_take) begin
+        inject_wait_q <= '0;
+      end else if (ring_start && local_eligible && inject_wait_q != '1) begin
+        inject_wait_q <= inject_wait_q + 1'b1;
+      end
+
       if (ring_sd_cmd_valid && sd_ring_cmd_ready) engine_busy_q <= 1'b1;
       else if (sd_ring_done) engine_busy_q <= 1'b0;
 
@@ -170,6 +195,31 @@ module cpt_ring_node_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       load == LOAD_MARKER |-> hold_state == HOLD_EMPTY && rx_held <= 2'd1);
 
+  // Fairness: hold-back, marks and the injection bound
+  a_held_back_no_local :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load == LOAD_LOCAL |-> hold_mask == '0 || starving);
+
+  a_starving_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_start && starving |=> hold_starve_own);
+
+  a_not_held_for_self :
+  assert property (@(posedge clk) disable iff (!rst_n) !hold_mask[node_id]);
+
+  a_wait_count_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_count) <= STARVE_THRESHOLD);
+
+  a_wait_count_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count == 3'd0 |=> wait_count == '0);
+
+  a_release_marker_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load == LOAD_RELEASE |-> hold_state == HOLD_EMPTY && rx_held <= 2'd1 &&
+      (queue_count == 3'd0 || hold_mask != '0) && !purging);
+
+  a_injection_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(inject_wait_q) <= INJECT_BOUND);
+
   a_push_seq_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_ring_push_valid && retired_once_q && (sent_count + queue_count == 3'd0)
@@ -202,5 +252,12 @@ bind cpt_ring_node cpt_ring_node_checker u_ring_node_checker (
     .sent_count            (sent_count_q),
     .queue_count           (queue_count_q),
     .purging               (purging_q),
-    .load                  (load)
+    .load                  (load),
+    .local_eligible        (local_eligible),
+    .starving              (starving),
+    .ring_start            (ring_start),
+    .marker_take           (marker_take),
+    .hold_mask             (hold_mask_q),
+    .wait_count            (wait_count_q),
+    .hold_starve_own       (hold_q.starve[node_id])
 );

@@ -31,3 +31,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"
 // Checker-only flag that holds off the reset checks until the first clock
 // edge. It is never synthesized, so a declaration initializer is what we want.
 lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"
+
+// Retired sequence number in the register block
+// The ring node retires in order, so the registers keep only a count and
+// index the failure map with the low bits. The full number stays on the port
+// for the ring node checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_regs.sv" -match "*: 'ring_regs_retire_seq'*"

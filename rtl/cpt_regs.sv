@@ -124,7 +124,7 @@ module cpt_regs
   logic                           push_op_known;
   logic                           push_allowed;
   logic                           op_write;
-  logic         [      LEN_W-1:0] length;
+  logic         [   LEN_W-13:0] length_pages;
   logic         [       PN_W+1:0] last_page_sum;
   logic         [       PN_W-1:0] base_page;
   logic         [       PN_W-1:0] first_page;
@@ -307,12 +307,12 @@ module cpt_regs
   assign push_allowed = ring_regs_push_ready && (window_used < SEQ_W'(SEQ_WINDOW));
   assign op_write = write_ok && (paddr == ADDR_CMD_OP);
 
-  assign length = {len_hi_q, len_lo_q};
+  assign length_pages = {len_hi_q, len_lo_q[31:12]};
   assign base_page = {base_hi_q, base_lo_q};
 
   // Last page of base + length - 1, summed in pages two bits wider than a
   // page number, so a carry past the top of the address space saturates
-  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length[LEN_W-1:12]) +
+  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length_pages) +
       {(PN_W + 2){len_offset_zero_q}};
 
   always_comb begin

@@ -30,7 +30,7 @@ module cpt_regs_checker
     input logic [SEQ_W-1:0] failed_seq,
     input logic             fail_pending_q,
     input logic             fail_ack,
-    input logic [     31:0] timeout_q,
+    input logic [RING_TIME_W-1:0] timeout_q,
     input logic [      2:0] irq_status_q,
     input logic [      2:0] irq_enable_q,
     input logic [      4:0] error_q,

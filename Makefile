@@ -368,6 +368,16 @@ targets-ring:
 	  ! grep -q '^TARGET ring16_cycles probe=[0-9]* scan=[0-9]*' $$log; then \
 	  echo "FAIL targets-ring (exit $$rc, see $$log)"; exit 1; \
 	fi
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "ring_fair" { print $$2; exit }' $(RING_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/ring_fair.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(RING_TB_LIST),tb_ring16,$$seed) \
+	  +test=ring_fair +seed=$$seed >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || \
+	  ! grep -q '^TARGET ring16_cycles_loaded worst=[0-9]* mean=[0-9]*' $$log; then \
+	  echo "FAIL targets-ring (exit $$rc, see $$log)"; exit 1; \
+	fi
+	@echo "TARGET ring16_cycles target=5000 (one command, idle ring)"
 
 # Synthesis
 

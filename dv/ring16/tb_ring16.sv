@@ -18,6 +18,14 @@ module tb_ring16;
   localparam longint unsigned SPAN_512G = (64'h1 << 27) - 1;
   localparam int RING_TARGET = 5000;
 
+  // Fairness figures of the interface specification: threshold T, commands of
+  // one node on the ring O, and the injection bound W for this ring size
+  localparam int STARVE_T = 32;
+  localparam int RING_O = 4;
+  localparam int INJECT_BOUND = STARVE_T + 3 * NODES - 1 +
+      ((NODES - 1) * (STARVE_T * (RING_O + 1) + 3 * NODES - 1)) / (STARVE_T - NODES + 1);
+  localparam int TRANSIT_BOUND = 3 + RING_O;
+
   localparam longint unsigned TABLE_BASE = 64'h0000_0080_0000_0000;
   localparam longint unsigned TABLE_LIMIT = 64'h0000_0080_1000_0000;
 
@@ -202,6 +210,24 @@ module tb_ring16;
   int unsigned offered_while_stalled = 0;
   int unsigned flits_sent = 0;
 
+  // Fairness monitor, from the links and the pushes alone. A node's oldest
+  // queued command may start while the node has fewer than RING_O commands on
+  // the ring. Returns count when their header arrives, a little before the
+  // node retires them, so the monitor counts at least as many waits as the
+  // node does.
+  bit              fair_on;
+  int unsigned     pushed_count  [NODES];
+  int unsigned     own_sent      [NODES];
+  int unsigned     own_returned  [NODES];
+  int unsigned     wait_headers  [NODES];
+  int unsigned     worst_wait    [NODES];
+  longint unsigned headers_out   [NODES];
+  longint unsigned arrival_mark  [NODES][int];
+  int unsigned     worst_transit;
+  longint unsigned loaded_worst;
+  longint unsigned loaded_total;
+  int unsigned     loaded_count;
+
   // Lookup counts, copied out of the generate blocks
   int unsigned     itlb_checked_count[NODES];
   int unsigned     itlb_outstanding_count[NODES];
@@ -376,8 +402,9 @@ module tb_ring16;
           end else if (pages_due == 0) begin
             if (!sender_reset) fail($sformatf("link %0d: page flit without a header", n));
           end else begin
-            if (ring_out_flit[n][63:38] != '0) begin
-              fail($sformatf("link %0d: page flit %h has bits above 37", n, ring_out_flit[n]));
+            // The first-page flit carries the starvation mask in bits 53:38
+            if (pages_due == 2 ? ring_out_flit[n][63:54] != '0 : ring_out_flit[n][63:38] != '0) begin
+              fail($sformatf("link %0d: page flit %h has reserved bits set", n, ring_out_flit[n]));
             end
             pages_due--;
           end
@@ -511,6 +538,69 @@ module tb_ring16;
       end
       dtlb_req_valid[n] <= hot_presenting;
       dtlb_resp_ready[n] <= chance(80);
+    end
+  end
+
+  function automatic bit fair_eligible(int n);
+    return pushed_count[n] > own_sent[n] && own_sent[n] - own_returned[n] < RING_O;
+  endfunction
+
+  // Headers leaving each node first, then the same headers arriving downstream
+  always @(posedge clk) begin
+    if (fair_on) begin
+      for (int n = 0; n < NODES; n++) begin
+        if (ring_out_valid[n] === 1'b1 && ring_out_ready[n] && ring_out_start[n]) begin
+          logic [FLIT_W-1:0] flit;
+          int key;
+          flit = ring_out_flit[n];
+          headers_out[n]++;
+          key = header_initiator(flit) * 65536 + header_seq(flit);
+          if (header_op(flit) != 0 && header_initiator(flit) == n) begin
+            // The command in the hold register when the wait began is counted too
+            if (wait_headers[n] > INJECT_BOUND + 1) begin
+              fail($sformatf("node %0d: %0d ring commands passed ahead of its seq %0d, bound %0d",
+                             n, wait_headers[n], header_seq(flit), INJECT_BOUND));
+            end
+            if (wait_headers[n] > worst_wait[n]) worst_wait[n] = wait_headers[n];
+            wait_headers[n] = 0;
+            own_sent[n]++;
+          end else if (header_op(flit) != 0) begin
+            if (fair_eligible(n)) wait_headers[n]++;
+            if (arrival_mark[n].exists(key)) begin
+              longint unsigned passed = headers_out[n] - 1 - arrival_mark[n][key];
+              if (passed > TRANSIT_BOUND) begin
+                fail($sformatf("node %0d: %0d headers sent while node %0d seq %0d waited, bound %0d",
+                               n, passed, header_initiator(flit), header_seq(flit),
+                               TRANSIT_BOUND));
+              end
+              if (passed > worst_transit) worst_transit = int'(passed);
+              arrival_mark[n].delete(key);
+            end
+          end
+          if (pushed_count[n] == own_sent[n]) wait_headers[n] = 0;
+        end
+      end
+      for (int n = 0; n < NODES; n++) begin
+        int d;
+        d = (n + 1) % NODES;
+        if (ring_out_valid[n] === 1'b1 && ring_out_ready[n] && ring_out_start[n] &&
+            header_op(ring_out_flit[n]) != 0) begin
+          logic [FLIT_W-1:0] flit;
+          flit = ring_out_flit[n];
+          if (header_initiator(flit) == d) begin
+            int tag;
+            longint unsigned took;
+            own_returned[d]++;
+            tag = tag_of[d][header_seq(flit)];
+            took = cycle - tag_push_cycle[tag];
+            loaded_total += took;
+            loaded_count++;
+            if (took > loaded_worst) loaded_worst = took;
+          end else begin
+            arrival_mark[d][header_initiator(flit) * 65536 + header_seq(flit)] = headers_out[d];
+          end
+        end
+      end
     end
   end
 
@@ -822,6 +912,7 @@ module tb_ring16;
     cmd.last_page = length == 0 ? cmd.first_page : PN_W'(last >> 12);
 
     submit_seq[n]++;
+    pushed_count[n]++;
     tag_cmd[tag] = cmd;
     tag_initiator[tag] = n;
     tag_seq[tag] = submit_seq[n];
@@ -1245,6 +1336,66 @@ module tb_ring16;
                        tag_seq[t], tag_state[t], tag_applied[t]));
       end
     end
+  endtask
+
+  // Every node pushes whenever its queue takes a command, for the whole run.
+  // The monitor above checks every injection wait and every hop against the
+  // bounds of the interface specification.
+  task automatic test_fair(longint unsigned duration);
+    int unsigned total = 0;
+    int unsigned worst = 0;
+    int worst_node = 0;
+    for (int n = 0; n < NODES; n++) begin
+      pushed_count[n] = submit_seq[n];
+      own_sent[n] = submit_seq[n];
+      own_returned[n] = submit_seq[n];
+      wait_headers[n] = 0;
+      worst_wait[n] = 0;
+      headers_out[n] = 0;
+      arrival_mark[n].delete();
+    end
+    worst_transit = 0;
+    loaded_worst = 0;
+    loaded_total = 0;
+    loaded_count = 0;
+    fair_on = 1;
+    inject_stop = 0;
+    for (int n = 0; n < NODES; n++) begin
+      fork
+        automatic int k = n;
+        injector(k);
+      join_none
+    end
+    progress_watch(duration, 8000);
+    inject_stop = 1;
+    wait fork;
+    drain_all(0, 400000);
+    fair_on = 0;
+    for (int n = 0; n < NODES; n++) begin
+      total += inject_count[n];
+      if (worst_wait[n] > worst) begin
+        worst = worst_wait[n];
+        worst_node = n;
+      end
+    end
+    for (int t = 1; t < next_tag; t++) begin
+      if (tag_state[t] != CMD_UNUSED && (tag_state[t] != CMD_DONE || tag_applied[t] != '1)) begin
+        fail($sformatf("tag %0d (node %0d seq %0d) state %0d applied %b", t, tag_initiator[t],
+                       tag_seq[t], tag_state[t], tag_applied[t]));
+      end
+    end
+    if (loaded_count != total) begin
+      fail($sformatf("%0d commands pushed, %0d seen returning", total, loaded_count));
+    end
+    if (worst < STARVE_T) begin
+      fail($sformatf("no node waited past the threshold of %0d (worst %0d), the rule was not exercised",
+                     STARVE_T, worst));
+    end
+    $display("fairness: %0d commands, worst injection wait %0d ring commands (node %0d), bound %0d",
+             total, worst, worst_node, INJECT_BOUND);
+    $display("fairness: worst hop %0d headers, bound %0d", worst_transit, TRANSIT_BOUND);
+    $display("TARGET ring16_cycles_loaded worst=%0d mean=%0d commands=%0d", loaded_worst,
+             loaded_count == 0 ? 0 : loaded_total / loaded_count, loaded_count);
   endtask
 
   task automatic wait_error(int n, int unsigned bit_mask, longint unsigned limit);
@@ -1763,6 +1914,12 @@ module tb_ring16;
         for (int n = 0; n < NODES; n += 4) lookup_on[n] = 1;
         link_stall_percent = 5;
         test_saturate(24000);
+      end
+      "ring_fair": begin
+        max_cycles = 1_200_000;
+        for (int n = 0; n < NODES; n += 4) lookup_on[n] = 1;
+        link_stall_percent = 5;
+        test_fair(60000);
       end
       "ring_reset": begin
         max_cycles = 1_000_000;

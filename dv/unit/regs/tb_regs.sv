@@ -13,32 +13,32 @@ module tb_regs;
     output int unsigned value
   );
 
-  logic                  clk;
-  logic                  rst_n;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [           3:0] pstrb;
-  logic [           2:0] pprot;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
-  logic                  regs_ring_push_valid;
-  logic                  ring_regs_push_ready;
-  cmd_t                  regs_ring_push_cmd;
-  logic [     SEQ_W-1:0] regs_ring_push_seq;
-  logic [          31:0] regs_ring_timeout;
-  logic                  ring_regs_retire_valid;
-  logic [     SEQ_W-1:0] ring_regs_retire_seq;
-  logic                  ring_regs_retire_failed;
-  logic [           2:0] ring_regs_queue_count;
-  logic                  ring_regs_in_flight;
-  logic                  ring_regs_purging;
-  logic [           2:0] rwalk_regs_error;
-  logic [           1:0] ring_regs_error;
-  logic                  irq;
+  logic                   clk;
+  logic                   rst_n;
+  logic                   psel;
+  logic                   penable;
+  logic                   pwrite;
+  logic [ APB_ADDR_W-1:0] paddr;
+  logic [ APB_DATA_W-1:0] pwdata;
+  logic [            3:0] pstrb;
+  logic [            2:0] pprot;
+  logic [ APB_DATA_W-1:0] prdata;
+  logic                   pready;
+  logic                   pslverr;
+  logic                   regs_ring_push_valid;
+  logic                   ring_regs_push_ready;
+  cmd_t                   regs_ring_push_cmd;
+  logic [      SEQ_W-1:0] regs_ring_push_seq;
+  logic [RING_TIME_W-1:0] regs_ring_timeout;
+  logic                   ring_regs_retire_valid;
+  logic [      SEQ_W-1:0] ring_regs_retire_seq;
+  logic                   ring_regs_retire_failed;
+  logic [            2:0] ring_regs_queue_count;
+  logic                   ring_regs_in_flight;
+  logic                   ring_regs_purging;
+  logic [            2:0] rwalk_regs_error;
+  logic [            1:0] ring_regs_error;
+  logic                   irq;
 
   cpt_regs dut (
       .clk                    (clk),
@@ -349,7 +349,7 @@ module tb_regs;
         mask = header("CPT_CMD_ASID_MASK") | header("CPT_CMD_ASID_ALL");
       else if (rw_names[i] == "CMD_VMID")
         mask = header("CPT_CMD_VMID_MASK") | header("CPT_CMD_VMID_ALL");
-      else if (rw_names[i] == "TIMEOUT") mask = '1;
+      else if (rw_names[i] == "TIMEOUT") mask = header("CPT_TIMEOUT_MASK");
       else mask = header(rw_masks[i]);
       for (int k = 0; k < 4; k++) begin
         pattern = (k == 0) ? 32'hffff_ffff : (k == 1) ? 32'h0 : (k == 2) ? 32'ha5a5_5a5a : $urandom();
@@ -358,7 +358,7 @@ module tb_regs;
       end
     end
     write_ok(header("CPT_REG_TIMEOUT"), 32'h0001_2345);
-    check(regs_ring_timeout == 32'h0001_2345, "TIMEOUT drives the ring node");
+    check(regs_ring_timeout == RING_TIME_W'(32'h0001_2345), "TIMEOUT drives the ring node");
     write_ok(header("CPT_REG_IRQ_ENABLE"), '0);
 
     // Read-only registers refuse writes and keep their value

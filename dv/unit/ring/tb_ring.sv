@@ -10,6 +10,11 @@ module tb_ring;
   localparam int unsigned MARKER_RESEND_CYCLES = 65536;
   localparam int unsigned SEQ_MOD = 65536;
 
+  // Fairness figures of the interface specification: threshold T and the
+  // commands of one node on the ring O
+  localparam int unsigned STARVE_T = 32;
+  localparam int unsigned RING_O = 4;
+
   // Register offsets, as in the register map
   localparam logic [11:0] REG_CMD_BASE_LO = 12'h010;
   localparam logic [11:0] REG_CMD_BASE_HI = 12'h014;
@@ -31,52 +36,52 @@ module tb_ring;
   localparam logic [31:0] STATUS_PURGING = 32'h20;
   localparam logic [31:0] STATUS_FAIL_PENDING = 32'h40;
 
-  logic                          clk;
-  logic        [NODES-1:0]       rst_n;
-  logic        [NODES-1:0]       link_rst_n;
+  logic                                     clk;
+  logic        [NODES-1:0]                  rst_n;
+  logic        [NODES-1:0]                  link_rst_n;
 
   // APB, one master per node
-  logic        [NODES-1:0]       psel;
-  logic        [NODES-1:0]       penable;
-  logic        [NODES-1:0]       pwrite;
-  logic        [NODES-1:0][11:0] paddr;
-  logic        [NODES-1:0][31:0] pwdata;
-  logic        [NODES-1:0][31:0] prdata;
-  logic        [NODES-1:0]       pready;
-  logic        [NODES-1:0]       pslverr;
-  logic        [NODES-1:0]       irq;
+  logic        [NODES-1:0]                  psel;
+  logic        [NODES-1:0]                  penable;
+  logic        [NODES-1:0]                  pwrite;
+  logic        [NODES-1:0][           11:0] paddr;
+  logic        [NODES-1:0][           31:0] pwdata;
+  logic        [NODES-1:0][           31:0] prdata;
+  logic        [NODES-1:0]                  pready;
+  logic        [NODES-1:0]                  pslverr;
+  logic        [NODES-1:0]                  irq;
 
   // Between the register block and the ring node
-  logic        [NODES-1:0]       push_valid;
-  logic        [NODES-1:0]       push_ready;
-  cmd_t        [NODES-1:0]       push_cmd;
-  logic        [NODES-1:0][15:0] push_seq;
-  logic        [NODES-1:0][31:0] timeout;
-  logic        [NODES-1:0]       retire_valid;
-  logic        [NODES-1:0][15:0] retire_seq;
-  logic        [NODES-1:0]       retire_failed;
-  logic        [NODES-1:0][ 2:0] queue_count;
-  logic        [NODES-1:0]       in_flight;
-  logic        [NODES-1:0]       purging;
-  logic        [NODES-1:0][ 1:0] ring_error;
+  logic        [NODES-1:0]                  push_valid;
+  logic        [NODES-1:0]                  push_ready;
+  cmd_t        [NODES-1:0]                  push_cmd;
+  logic        [NODES-1:0][           15:0] push_seq;
+  logic        [NODES-1:0][RING_TIME_W-1:0] timeout;
+  logic        [NODES-1:0]                  retire_valid;
+  logic        [NODES-1:0][           15:0] retire_seq;
+  logic        [NODES-1:0]                  retire_failed;
+  logic        [NODES-1:0][            2:0] queue_count;
+  logic        [NODES-1:0]                  in_flight;
+  logic        [NODES-1:0]                  purging;
+  logic        [NODES-1:0][            1:0] ring_error;
 
   // Links
-  logic        [NODES-1:0]       in_valid;
-  logic        [NODES-1:0]       in_ready;
-  logic        [NODES-1:0][63:0] in_flit;
-  logic        [NODES-1:0]       in_start;
-  logic        [NODES-1:0]       out_valid;
-  logic        [NODES-1:0]       out_ready;
-  logic        [NODES-1:0][63:0] out_flit;
-  logic        [NODES-1:0]       out_start;
-  logic        [NODES-1:0]       stall;
-  int unsigned                   ring_size;
+  logic        [NODES-1:0]                  in_valid;
+  logic        [NODES-1:0]                  in_ready;
+  logic        [NODES-1:0][           63:0] in_flit;
+  logic        [NODES-1:0]                  in_start;
+  logic        [NODES-1:0]                  out_valid;
+  logic        [NODES-1:0]                  out_ready;
+  logic        [NODES-1:0][           63:0] out_flit;
+  logic        [NODES-1:0]                  out_start;
+  logic        [NODES-1:0]                  stall;
+  int unsigned                              ring_size;
 
   // Engine stand-ins
-  logic        [NODES-1:0]       cmd_valid;
-  logic        [NODES-1:0]       cmd_ready;
-  cmd_t        [NODES-1:0]       cmd;
-  logic        [NODES-1:0]       done;
+  logic        [NODES-1:0]                  cmd_valid;
+  logic        [NODES-1:0]                  cmd_ready;
+  cmd_t        [NODES-1:0]                  cmd;
+  logic        [NODES-1:0]                  done;
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
     cpt_regs u_regs (
@@ -263,6 +268,28 @@ module tb_ring;
     return int'(command.asid);
   endfunction
 
+  // Injection bound W of the interface specification for a ring of the given size
+  function automatic int unsigned inject_bound(input int unsigned size);
+    return STARVE_T + 3 * size - 1 +
+        ((size - 1) * (STARVE_T * (RING_O + 1) + 3 * size - 1)) / (STARVE_T - size + 1);
+  endfunction
+
+  // Injection waits: ring commands a node starts while its oldest queued
+  // command could start but for the ring. A reset anywhere restarts them,
+  // because the bound leaves resets out.
+  int unsigned queued      [NODES];
+  int unsigned outstanding [NODES];
+  int unsigned inject_wait [NODES];
+  int unsigned inject_worst[NODES];
+
+  function automatic logic eligible(input int unsigned n);
+    return queued[n] > 0 && outstanding[n] < RING_O && !purging[n];
+  endfunction
+
+  function automatic void clear_waits();
+    for (int n = 0; n < NODES; n++) inject_wait[n] = 0;
+  endfunction
+
   always @(posedge clk) begin
     for (int n = 0; n < NODES; n++) begin
       if (rst_n[n] && push_valid[n] && push_ready[n]) begin
@@ -272,6 +299,7 @@ module tb_ring;
         record[tag].seq = push_seq[n];
         record[tag].push_cycle = cycle_count;
         by_seq[n][push_seq[n]] = tag;
+        queued[n]++;
       end
 
       if (rst_n[n] && cmd_valid[n] && cmd_ready[n]) begin
@@ -286,6 +314,22 @@ module tb_ring;
               last_applied[n][record[tag].initiator] == 0,
             $sformatf("node %0d applied %0h out of order", n, tag));
         last_applied[n][record[tag].initiator] = tag[11:0];
+        if (record[tag].initiator == n) begin
+          queued[n]--;
+          outstanding[n]++;
+          inject_wait[n] = 0;
+        end else if (eligible(n)) begin
+          inject_wait[n]++;
+          if (inject_wait[n] > inject_worst[n]) inject_worst[n] = inject_wait[n];
+          check(inject_wait[n] <= inject_bound(ring_size), $sformatf(
+                "node %0d started %0d ring commands ahead of its queued command, bound %0d",
+                n,
+                inject_wait[n],
+                inject_bound(
+                    ring_size
+                )
+                ));
+        end
       end
 
       if (rst_n[n] && retire_valid[n]) begin
@@ -294,6 +338,9 @@ module tb_ring;
         tag = by_seq[n][retire_seq[n]];
         check(record[tag].outcome == -1, $sformatf("node %0d retired %0h twice", n, tag));
         record[tag].outcome = retire_failed[n] ? 1 : 0;
+        if (record[tag].applied[n] != 0) outstanding[n]--;
+        else queued[n]--;
+        if (queued[n] == 0) inject_wait[n] = 0;
         retirements[n]++;
         by_seq[n].delete(retire_seq[n]);
         if (!retire_failed[n]) begin
@@ -315,6 +362,10 @@ module tb_ring;
               marker_next[n]
               ));
         marker_next[n] = (marker_next[n] + 1) % SEQ_MOD;
+      end
+
+      if (in_valid[n] && in_ready[n] && in_start[n] && in_flit[n][OP_LSB+:3] == 3'd0) begin
+        inject_wait[n] = 0;
       end
 
       // Own headers coming back
@@ -444,6 +495,9 @@ module tb_ring;
     @(negedge clk);
     rst_n[n] = 1'b0;
     reset_cycle[n] = cycle_count;
+    queued[n] = 0;
+    outstanding[n] = 0;
+    clear_waits();
     by_seq[n].delete();
     markers_sent[n].delete();
     marker_cycles[n].delete();
@@ -461,6 +515,10 @@ module tb_ring;
     stall = '0;
     for (int n = 0; n < NODES; n++) begin
       reset_cycle[n] = cycle_count;
+      queued[n] = 0;
+      outstanding[n] = 0;
+      inject_wait[n] = 0;
+      inject_worst[n] = 0;
       by_seq[n].delete();
       markers_sent[n].delete();
       marker_cycles[n].delete();
@@ -514,6 +572,7 @@ module tb_ring;
     if (selected("saturation")) test_saturation();
     if (selected("stale_marker")) test_stale_marker();
     if (selected("injection_starvation")) test_injection_starvation();
+    if (selected("release_marker")) test_release_marker();
     if (selected("fence_held_downstream")) test_fence_held_downstream();
     if (selected("reset_mid_command")) test_reset_mid_command();
     if (selected("reset_mid_flit")) test_reset_mid_flit();
@@ -636,19 +695,25 @@ module tb_ring;
     expect_reg(0, REG_COMPLETE_SEQ, 32'hffff, record[second].seq, "COMPLETE_SEQ after B");
   endtask
 
+  // Node 0 keeps node 1's receive buffer full whenever node 1's hold register
+  // empties. Node 1 must mark node 0's commands, node 0 must hold back, and
+  // the queued command must start within the bound, with TIMEOUT off.
   task automatic test_injection_starvation();
     int unsigned local_tag;
     int unsigned later_tag;
+    int unsigned ahead;
     int unsigned tags[$];
     logic pushing;
+    logic counting;
     $display("tb_ring: model_ring_injection_starvation");
     new_ring(2);
     latency_min[0] = 1;
     latency_max[0] = 2;
     latency_min[1] = 30;
     latency_max[1] = 40;
-    write_reg(1, REG_TIMEOUT, 3000);
     pushing = 1'b1;
+    counting = 1'b0;
+    ahead = 0;
     fork
       while (pushing) begin
         int unsigned tag;
@@ -658,18 +723,89 @@ module tb_ring;
       begin
         while (g_node[1].u_node.u_rx.count_q != 2'd2) @(posedge clk);
         push(1, OP_INV_ASID, local_tag);
-        wait_outcome(local_tag, 1, "starved local command");
+        counting = 1'b1;
+        wait_outcome(local_tag, 0, "starved local command");
         pushing = 1'b0;
       end
+      while (pushing) begin
+        @(posedge clk);
+        if (counting && record[local_tag].applied[1] == 0 && cmd_valid[1] && cmd_ready[1] &&
+            record[tag_of(
+                cmd[1]
+            )].initiator == 0) begin
+          ahead++;
+        end
+      end
     join
-    check(record[local_tag].applied[1] == 0, "the starved command started");
-    expect_failure(1, 0, record[local_tag].seq, "starvation");
+    $display(
+        "tb_ring: %0d ring commands started ahead of the queued command, bound %0d, threshold %0d",
+        ahead, inject_bound(2), STARVE_T);
+    check(ahead >= STARVE_T, "node 0 did not keep node 1 waiting past the threshold");
+    check(ahead <= inject_bound(2), "the queued command waited past the bound");
     foreach (tags[i]) wait_outcome(tags[i], 0, "node 0 traffic");
-    fail_ack(1);
     push(1, OP_INV_ASID, later_tag);
     wait_outcome(later_tag, 0, "command after the traffic stopped");
     wait_cycles(4);
-    expect_reg(1, REG_COMPLETE_SEQ, 32'hffff, record[later_tag].seq, "COMPLETE_SEQ after ack");
+    expect_reg(1, REG_COMPLETE_SEQ, 32'hffff, record[later_tag].seq,
+               "COMPLETE_SEQ after the traffic");
+    expect_reg(1, REG_STATUS, STATUS_FAIL_PENDING, 32'h0, "no failure at node 1");
+  endtask
+
+  // Node 1 starves and marks node 0's commands, then its queued command times
+  // out while node 1 cannot forward. Node 0 must hold back for node 1 and be
+  // released by node 1's release marker.
+  task automatic test_release_marker();
+    int unsigned local_tag;
+    int unsigned tags[$];
+    int unsigned releases;
+    logic pushing;
+    logic held_seen;
+    $display("tb_ring: starving node whose command times out sends a release marker");
+    new_ring(2);
+    latency_min[0] = 1;
+    latency_max[0] = 2;
+    latency_min[1] = 30;
+    latency_max[1] = 40;
+    pushing = 1'b1;
+    held_seen = 1'b0;
+    releases = 0;
+    fork
+      while (pushing) begin
+        int unsigned tag;
+        push(0, OP_INV_RANGE, tag);
+        tags.push_back(tag);
+      end
+      begin
+        while (g_node[1].u_node.u_rx.count_q != 2'd2) @(posedge clk);
+        push(1, OP_INV_ASID, local_tag);
+
+        // Once node 1 has marked a command, stall the link into node 0 so
+        // node 1 can neither forward it nor inject.
+        while (!g_node[1].u_node.owes_release_q) @(posedge clk);
+        @(negedge clk);
+        stall[0] = 1'b1;
+        write_reg(1, REG_TIMEOUT, 20);
+        wait_outcome(local_tag, 1, "queued command of the starving node");
+        write_reg(1, REG_TIMEOUT, 0);
+        @(negedge clk);
+        stall[0] = 1'b0;
+        while (releases == 0) begin
+          @(posedge clk);
+          if (g_node[0].u_node.hold_mask_q[1]) held_seen = 1'b1;
+          if (in_valid[0] && in_ready[0] && in_start[0] && in_flit[0][OP_LSB+:3] == 3'd0 &&
+              in_flit[0][57:54] == 4'd1 && in_flit[0][7]) begin
+            releases++;
+          end
+        end
+        wait_cycles(2);
+        check(!g_node[0].u_node.hold_mask_q[1], "the release marker left node 0 held back");
+        pushing = 1'b0;
+      end
+    join
+    check(held_seen, "node 0 never held back for the starving node");
+    foreach (tags[i]) wait_outcome(tags[i], 0, "node 0 traffic after the release");
+    expect_failure(1, 0, record[local_tag].seq, "timed-out starving command");
+    fail_ack(1);
   endtask
 
   task automatic test_fence_held_downstream();

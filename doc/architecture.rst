@@ -508,12 +508,36 @@ return then retires a new command with the same sequence number. Markers
 therefore carry their count since the reset, and only the last one sent ends
 the purge.
 
-The model also showed that the injection rule cannot bound a local command's
-wait. A node whose receive buffer is refilled every time its engine frees up
-never gets to inject, and any rule that lets it inject into a full buffer can
-fill the ring. We accept this: TIMEOUT counts from the push, so a starved
-command fails and software sees it. A fair bound would need a request bit on
-the ring that holds upstream injection back, which we have not built.
+The model also showed that the injection rule alone cannot bound a local
+command's wait. A node whose receive buffer is refilled every time its engine
+frees up never gets to inject, and any rule that lets it inject into a full
+buffer can fill the ring. So we take injections away from the other nodes
+instead. A node counts the ring commands it starts while its oldest queued
+command could start but for the ring. After 32 of them it is starving and sets
+its bit in a 16-bit mask that every ring command carries in its first-page
+flit. When a command comes home, its initiator adds the bits to its own hold
+mask and starts no local command until a command (or release marker) of each
+marked node has passed it. A starving node ignores its own hold mask, because
+two starving nodes may hold each other. A starving node whose queue times out
+sends a one-flit release marker so that nobody stays held for it, and a purge
+marker clears whole masks, since the reset behind it may have lost a release.
+The mask costs 16 flops in each receive place, the forwarding register and the
+hold mask.
+
+Why the wait is bounded, for node n that has just become starving: every ring
+command n starts from now on carries bit n, and each command reaches n at
+most once. Those n can still start were either on the ring already, at most
+3N - 1 of them, or injected later by another node i. Node i's first command
+marked by n holds i back until n has injected, because the ring is first-in
+first-out from n onwards. Before that return i can only use the places among
+its four that were free or are freed by commands that had passed n earlier,
+four injections at most. After it, i injects only when it starves itself,
+once per 32 ring commands it starts. Summing over the other N - 1 nodes gives
+the bound W of the interface specification, 261 ring commands on 16 nodes,
+which needs the threshold above N - 1. Timeouts and resets are left out: a
+timed-out command frees its place early, and a purge marker clears holds. The
+16-node test ``ring_fair`` checks W on every command with every node
+injecting.
 
 The Murphi models (``make model``, outside CI) check these rules at the
 smallest sizes at which commands collide. doc/models.rst says what they

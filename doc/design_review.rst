@@ -18,6 +18,8 @@ The area and timing changes of the front end were reviewed in the same way
 The rework of the page TLB's valid bits, 1 GiB invalidation match and probe
 position for area and timing was reviewed the same way before its RTL and
 found PT-1 and PT-2.
+The ring fairness rules were reviewed the same way before their RTL, and that
+review found RF-1 to RF-3.
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -455,3 +457,33 @@ models run under ``make model``, outside CI.
        valid-bit change is in stage 2 during a slot.
      - Checker ``a_fill_slots_apart`` and ``a_no_change_in_fill_slot`` in
        dv/unit/page_tlb and every top-level test.
+   * - RF-1
+     - Fairness review. Node 0 is starving and nodes 1 to 15 hold back for
+       it. Node 7, starving too, loses its queued command to TIMEOUT and sends
+       a release marker, which cleared every hold mask it passed, bit 0
+       included. Each node could then inject four more commands ahead of node
+       0, again with every further timeout, so the injection bound failed.
+     - missed target
+     - A release marker clears only its sender's bit, and only a purge marker
+       clears the whole mask. A timed-out command also frees its place among
+       the four before its flits return, so the bound is stated for waits
+       without timeouts and resets.
+     - dv/unit/ring ``release_marker``, ring model ``ring_reset`` (timeouts
+       and release markers).
+   * - RF-2
+     - Fairness review. The checker asserted the injection bound also across
+       resets, where a purge marker rightly clears holds and more commands
+       may pass.
+     - minor
+     - The checker's count restarts whenever a marker leaves the receive
+       buffer, and the bound is stated between resets.
+     - Ring node checker ``a_injection_bound`` in dv/unit/ring and the ring16
+       reset tests.
+   * - RF-3
+     - Fairness review. The bound is in commands only, and a TIMEOUT near the
+       5,000-cycle ring figure fails starving commands long before the rule
+       can help.
+     - minor
+     - The interface specification gives a TIMEOUT guide for 16 nodes
+       (about 348,000 cycles) and says why no bound in cycles is given.
+     - ring16 ``ring_fair`` (figure with every node injecting).

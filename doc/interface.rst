@@ -582,7 +582,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
      - STATUS
      - RO
      - 0
-     - [2:0] queue occupancy, [3] push refused (queue full or eight commands past COMPLETE_SEQ), [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ
+     - [2:0] queue occupancy, [3] push refused (queue full or eight commands past COMPLETE_SEQ), [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ (the failed number while bit 6 is set, 0 otherwise)
    * - 0x03C
      - FAIL_ACK
      - WO
@@ -602,7 +602,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
      - TIMEOUT
      - RW
      - 0
-     - [31:0] cycles before an outstanding command fails or an outstanding purge marker is sent again. 0 disables command timeouts, and markers are then sent again every 65,536 cycles
+     - [19:0] cycles before an outstanding command fails or an outstanding purge marker is sent again. 0 disables command timeouts, and markers are then sent again every 65,536 cycles. Ages are kept modulo 2^20, so a command that has waited longer than that while TIMEOUT was 0 can take up to 2^20 more cycles to fail once TIMEOUT is set
    * - 0x04C
      - ERROR
      - W1C
@@ -643,11 +643,14 @@ Nodes form a unidirectional ring. Each link carries one 64-bit flit per cycle wi
    * - ``vmid``
      - 21:8
      - VMID
+   * - ``release``
+     - 7
+     - 1 in a release marker, 0 otherwise
    * - reserved
-     - 7:0
+     - 6:0
      - zero
 
-The second and third flits carry first_page and last_page in bits 37:0, with the other bits zero.
+The second flit carries first_page in bits 37:0 and the starvation mask (below) in bits 53:38. The third flit carries last_page in bits 37:0. All other bits are zero.
 
 Each node holds at most three commands: two in its receive buffer, and one either in the shootdown engine or in the forwarding register that feeds the downstream link. A node refuses flits from upstream only when its receive buffer holds two complete commands. A command that is still arriving is built in the free place.
 
@@ -655,13 +658,42 @@ A ring command starts from the head of the receive buffer when the engine is idl
 
 Fences use the engine whenever it is idle, whatever the ring holds, so a node whose downstream neighbour is held in reset still completes its own fences. When a fence and a ring or local command are both ready, they take turns.
 
-At most four commands of one node are outstanding on the ring at a time, and four more wait in the queue. Note that sustained traffic from other nodes can keep a node's receive buffer full and so postpone its local commands without bound. TIMEOUT counts from the push, so such a command ends as failed rather than hanging. A command that times out in the queue is removed and never sent. One that times out on the ring keeps travelling, and its return is dropped because its sequence number is no longer outstanding. Commands of one initiator time out oldest first.
+At most four commands of one node are outstanding on the ring at a time, and four more wait in the queue. TIMEOUT counts from the push. A command that times out in the queue is removed and never sent. One that times out on the ring keeps travelling, and its return is dropped because its sequence number is no longer outstanding. Commands of one initiator time out oldest first.
 
 A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
 
-After reset a node sends a purge marker whose sequence field holds the number of markers it has sent since its last link reset (``axi_rst_n``), counting across core resets, so that a marker of an earlier incarnation can never be taken for the last one sent. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles of being sent, or within 65,536 cycles while TIMEOUT is 0, is sent again with the next number. Marker numbers wrap at 16 bits. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
+After reset a node sends a purge marker whose sequence field holds the number of markers (purge and release markers) it has sent since its last link reset (``axi_rst_n``), counting across core resets, so that a marker of an earlier incarnation can never be taken for the last one sent. A marker, sent first or again, starts under the same rule as a local command. It starts none of its own commands until the last marker it sent returns, and it drops every other returning marker and every returning command that carries its own ID until then. Pushes are accepted and queued during the purge. A marker that has not returned within TIMEOUT cycles of being sent, or within 65,536 cycles while TIMEOUT is 0, is sent again with the next number. Marker numbers wrap at 16 bits. Another node's marker passes through in order: it moves from the receive buffer to the forwarding register only when the engine is idle, and it applies nothing. A reset ends a fence that is in the engine without a done pulse, and loses every command the node holds.
 
 The ring figure is 5,000 cycles for one command around 16 nodes on an otherwise idle ring.
+
+Fairness
+~~~~~~~~
+
+Other nodes can keep a node's receive buffer full every time its engine becomes free, and the injection rule alone would then postpone its local commands without bound. A starving node therefore marks the ring commands it passes, and their initiators hold back their own commands until it has injected.
+
+A node's oldest queued command is eligible while the node is not purging and has fewer than four commands on the ring. The node counts the ring commands its engine starts while its oldest queued command is eligible. Markers, fences and its own returns do not count. The count restarts when a local command starts and when the queue empties, and it stops at the threshold T = 32. A node whose count is at T and whose oldest queued command is eligible is starving. A starving node sets its own bit (bit 38 + node ID of the first-page flit) in every ring command it starts. Every other node forwards the mask as it received it, and a node sends its own commands with a zero mask.
+
+When a node retires or drops a returning command of its own, it adds that command's mask bits, except its own, to a 16-bit hold mask. While the hold mask is not zero, the node starts no local command unless it is starving itself. Bit s clears when a ring command or a release marker from initiator s leaves the receive buffer. A purge marker that leaves the receive buffer, of any node, clears the whole mask, because a reset somewhere may have lost the command that would have cleared a bit. A reset of the node clears it too. Purge markers, release markers and fences are never held back. Starving nodes ignore the hold mask because two starving nodes can hold each other's bit, and neither would ever start if both waited.
+
+A node that has marked a command since its last local start owes a release. Its next local command pays it. If its queue empties first (its queued commands timed out), or a command pushed after that is held back, it sends one release marker instead, so that no node stays held back for it. A release marker is a marker flit with header bit 7 set, sent under the same rule as a purge marker. It passes other nodes like a purge marker, never ends a purge and is dropped when it returns.
+
+The rule only removes injections and keeps the injection rule, so the ring still never fills, and no node changes the order of the commands that pass it. With N nodes (N at most 16) and O = 4, these bounds hold while no node is reset and no command times out during the wait. A timed-out command gives its place among the four back before its flits have returned, so timeouts are left out, like resets.
+
+.. list-table:: Ring bounds
+   :header-rows: 1
+   :widths: 56 30 14
+
+   * - Figure
+     - Bound
+     - 16 nodes
+   * - ring commands a node starts while its oldest queued command is eligible, before that command starts
+     - W = T + 3N - 1 + floor((N - 1)(T(O + 1) + 3N - 1) / (T - N + 1))
+     - 261
+   * - headers a node sends between the arrival of another node's command and the departure of that command
+     - 3 + O
+     - 7
+
+A command therefore completes after at most W ring commands have started at its node ahead of it, plus those of its own node's older queued commands, and at most 3 + O commands at each of the N - 1 nodes it passes. Each of those takes a node at most the per-node figure of 300 cycles plus the time its downstream neighbour refuses flits, which depends on the load further along, so the bound is given in commands rather than cycles. As a guide for TIMEOUT: on a 16-node ring whose nodes all take 300 cycles per command and accept flits at once, the fourth queued command of a node can wait 4W starts and then pass 15 nodes, about (4 x 261 + 15 x 7) x 303 = 348,000 cycles. A smaller TIMEOUT can fail commands under sustained traffic, which software sees as failures to retry, and each such failure of a starving node costs a release marker.
 
 Range table
 -----------
@@ -714,6 +746,8 @@ Where requests meet
      - accepted requests finish with the old snapshot; new requests wait for the new one
    * - a fence, a queue command and a ring command at one node
      - the engine takes them round-robin, one at a time, with the local-command rule of the ring section
+   * - a queued command and sustained ring traffic from other nodes
+     - the queued command starts within the injection bound of the fairness rules
    * - two commands from different initiators on the ring
      - each node applies them in arrival order; both complete everywhere
    * - a range hit and a page hit for one page

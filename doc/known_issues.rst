@@ -15,7 +15,7 @@ Features and checks not done
 ----------------------------
 
 - ``make pnr`` does not exist. No layout, no routed-netlist equivalence check and no gate-level simulation has been run.
-- A local command's wait to inject has no bound under sustained traffic from other nodes (the ring model's ``CHECK_INJECT_WAIT`` check fails by design). TIMEOUT then retires it as failed. A fairness mechanism on the ring was not built.
+- The ring's injection bound (261 ring commands on 16 nodes) is model-checked only on two and three nodes with a lower threshold. For 16 nodes it rests on the argument in doc/architecture.rst and on the ``ring_fair`` test, which checks it on every command of one seed. No bound in cycles is given, because a node's time per command depends on how long its downstream neighbour refuses flits.
 
 Weaknesses found by review and tests
 -------------------------------------

@@ -24,12 +24,15 @@ the shootdown engine own:
 * the forwarding register, which holds one finished command until it is sent,
 * the local command queue (one entry, four in hardware) and the initiator
   bookkeeping (SUBMIT_SEQ, COMPLETE_SEQ and a state per sequence number),
-* the purge marker state and the fence port.
+* the purge marker state and the fence port,
+* the fairness state: the wait count, the hold mask and the owed release.
 
 A command travels as a header flit and then its two page flits. The model sends
 the two page flits in one step, because for framing a receiver that holds one
 flit of a command is in the same position as one that holds two. The start bit
-is the header. Commands carry two ghost fields that the hardware does not
+is the header. Commands carry the starvation mask of the fairness rules
+(interface specification, ring fairness), and release markers are a message
+kind of their own. Commands also carry two ghost fields that the hardware does not
 have: the initiator's reset count at push, and the set of nodes that applied
 the command. Node 0 is the only node that resets, which stands for any single
 node because the ring is rotationally symmetric. A reset node loses its
@@ -58,8 +61,13 @@ Each configuration adds a few things:
      - 2 nodes, endless pushes with up to 3 outstanding per node, endless
        fences
      - none (no reset, no timeout)
-     - 4,232,880
-     - 72 s
+     - 5,728,176
+     - 274 s
+   * - ``ring_fair``
+     - 3 nodes, endless pushes with 1 outstanding per node, no fences
+     - none (no reset, no timeout)
+     - 258,176
+     - 15 s
    * - ``ring_hold``
      - 3 nodes, nodes 1 and 2 push 1 command and issue 1 fence each
      - node 0 reset once and held in reset for good, command timeouts
@@ -105,7 +113,12 @@ of the queue). The checks are:
 * Waits are checked with counters in the state, as invariants. A ring command
   at the head of the receive buffer is overtaken by at most three local
   commands (the outstanding limit of ``ring_traffic``), and a waiting fence by
-  at most one command.
+  at most one command. A local command that could start but for the ring waits
+  for at most four ring commands (``INJECT_BOUND``) in ``ring_traffic`` and
+  ``ring_fair``, with the starvation threshold lowered to 2. This is the check
+  ``CHECK_INJECT_WAIT``. It fails without the fairness rules
+  (``STARVE_ENABLE`` false) after about 600,000 states, and with a bound of
+  three it fails with the rules in, so the bound is tight for these sizes.
 * A Rumur liveness property (from every reachable state some state is
   reachable where it holds, without fairness): every fence finishes and every
   queue empties, except at a node held in reset. In ``ring_hold`` this
@@ -128,20 +141,22 @@ the next incarnation is ahead of that incarnation's commands and behind all
 older ones, and ending the purge on it is safe. Test case
 ``model_ring_stale_marker``.
 
-**Injection is not bounded under sustained traffic.** On two nodes, node 0
+**Injection was not bounded under sustained traffic.** On two nodes, node 0
 keeps three commands in flight and node 1's receive buffer is full every time
 its engine and forwarding register become free, so node 1's local command
 never starts. With sixteen nodes the same happens to a node downstream of
 a busy stretch of the ring. Any rule that lets a local command start with a
 full receive buffer breaks the bound above and can fill the ring, so the
-injection rule stays as it is. The specification must say that sustained
-traffic from other nodes can postpone a local command without bound, and the
-command timeout counts from the push, so such a command ends as failed instead
-of hanging. A bounded wait would need a fairness signal on the ring (for
-example a bit in the header that asks upstream nodes to stop injecting until
-the starved node has injected), which is not modelled. ``ring_traffic`` checks
-the injection counter only when ``CHECK_INJECT_WAIT`` is set, and with it set
-the run fails after 589,646 states. Test case ``model_ring_injection_starvation``.
+injection rule stays as it is, and the fairness rules take injections away
+instead. A starving node sets its bit in the commands it passes, their
+initiators hold back until a command of the starving node reaches them, and a
+starving node whose queue empties sends a release marker. A first version
+carried one node ID instead of a mask. On three nodes with two commands each
+it failed a bound of three, and the bound argument does not hold for it,
+because a node held back for one starving node is released by that node and
+can go on to starve another. Test cases
+``model_ring_injection_starvation`` (replayed in ``dv/unit/ring``) and the
+16-node test ``ring_fair``.
 
 **A fence that waits for the forwarding register hangs behind a held
 neighbour.** With the fence under the same start rule as ring and queue
@@ -155,6 +170,13 @@ What the ring model leaves out
 
 * Command contents. Every command covers every node's entries, so the model
   checks the order and completeness of invalidation, not the match rules.
+* The fairness bound for sixteen nodes. The model checks a fixed bound on
+  two and three nodes with the threshold lowered to 2, not the formula of the
+  interface specification or its threshold of 32. The formula rests on the
+  argument in the architecture document, and the 16-node test ``ring_fair``
+  checks it on every command. The traffic configurations have no timeouts, so
+  release markers are reached only in ``ring_reset`` and ``ring_hold``, where
+  waits are not bounded (the bound leaves timeouts and resets out).
 * Rings of more than three nodes, resets at more than one node, and commands
   of node 2 in ``ring_reset``. With node 1 and node 2 pushing one command each
   instead, ``ring_reset`` passed at 28,748,256 states but took between 250 s
@@ -334,8 +356,15 @@ Ring node:
    failed number minus one.
 #. A reset of the node ends a fence that is in the engine without a done
    pulse, along with every command it holds.
-#. Sustained traffic from other nodes can postpone a local command without
-   bound. The timeout then retires it as failed.
+#. A node whose queued command has waited for T ring commands marks the
+   ring commands it starts, initiators hold back for the nodes marked on their
+   returns, and starving nodes ignore hold-back. The wait is then bounded while
+   no reset and no timeout happens, and the ring still never fills.
+#. A purge marker clears a node's whole hold mask, because the reset behind
+   it may have lost a release. A release marker clears only its sender's bit.
+#. An owed release is paid by the node's next local command, or by a release
+   marker when the queue empties or a new command is held back. Without the
+   second case two nodes held back for each other could both wait for good.
 
 Fill and shootdown pipeline:
 

@@ -15,6 +15,7 @@ Features and checks not done
 ----------------------------
 
 - ``make pnr`` does not exist. No layout, no routed-netlist equivalence check and no gate-level simulation has been run.
+- The ring model's ``ring_reset`` configuration took 30 minutes with two threads on a heavily loaded shared machine, over the five-minute limit for a model run. It was not timed on an idle machine, where the same configuration before the fairness rules took 80 s.
 - The ring's injection bound (261 ring commands on 16 nodes) is model-checked only on two and three nodes with a lower threshold. For 16 nodes it rests on the argument in doc/architecture.rst and on the ``ring_fair`` test, which checks it on every command of one seed. No bound in cycles is given, because a node's time per command depends on how long its downstream neighbour refuses flits.
 
 Weaknesses found by review and tests

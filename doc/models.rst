@@ -55,8 +55,8 @@ Each configuration adds a few things:
      - 3 nodes, nodes 0 and 1 push 2 commands each, node 2 only forwards
      - 2 resets of node 0, 1 marker timeout per reset, command timeouts,
        software acknowledges
-     - 11,620,687
-     - 80 s
+     - 12,242,019
+     - 1,802 s
    * - ``ring_traffic``
      - 2 nodes, endless pushes with up to 3 outstanding per node, endless
        fences
@@ -72,10 +72,15 @@ Each configuration adds a few things:
      - 3 nodes, nodes 1 and 2 push 1 command and issue 1 fence each
      - node 0 reset once and held in reset for good, command timeouts
      - 90,480
-     - under 1 s
+     - 21 s
 
-Times are wall-clock on an eight-thread machine, as printed by ``make model``,
-which takes about three minutes in all with compilation.
+The starvation threshold is 2 in every configuration. Times are wall-clock as
+printed by ``make model THREADS=2`` on a shared eight-core machine whose load
+average stood between 20 and 50 during these runs. ``ring_reset`` therefore
+took 30 minutes there, over the five-minute limit. Before the fairness rules it
+had 11,620,687 states and took 80 s with eight threads on an idle machine, and
+its 5 % more states now should take about as long there, but that was not
+measured. The other runs stayed under five minutes even on the loaded machine.
 
 What the ring model checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -176,7 +181,10 @@ What the ring model leaves out
   argument in the architecture document, and the 16-node test ``ring_fair``
   checks it on every command. The traffic configurations have no timeouts, so
   release markers are reached only in ``ring_reset`` and ``ring_hold``, where
-  waits are not bounded (the bound leaves timeouts and resets out).
+  waits are not bounded (the bound leaves timeouts and resets out). On three
+  nodes with two commands each the fixed bound of four fails, and a run with a
+  bound of eight had not finished after 7 million states, so that size is not
+  checked.
 * Rings of more than three nodes, resets at more than one node, and commands
   of node 2 in ``ring_reset``. With node 1 and node 2 pushing one command each
   instead, ``ring_reset`` passed at 28,748,256 states but took between 250 s

@@ -567,7 +567,8 @@ module tb_ring16;
           end else if (header_op(flit) != 0) begin
             if (fair_eligible(n)) wait_headers[n]++;
             if (arrival_mark[n].exists(key)) begin
-              longint unsigned passed = headers_out[n] - 1 - arrival_mark[n][key];
+              longint unsigned passed;
+              passed = headers_out[n] - 1 - arrival_mark[n][key];
               if (passed > TRANSIT_BOUND) begin
                 fail($sformatf("node %0d: %0d headers sent while node %0d seq %0d waited, bound %0d",
                                n, passed, header_initiator(flit), header_seq(flit),

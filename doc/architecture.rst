@@ -385,16 +385,24 @@ o1 + o2. The range table must agree with the page tables. This is the
 software's duty, because the page walk answers the request and the range entry
 serves only later lookups.
 
-Every cycle after a burst does at most one wide add or one bound compare. The
-cover check of a VS node (compare with the kept range and its permissions) is
-registered in a COVER cycle before XLATE adds the G offset to the node address,
-the GPA sum has a cycle of its own before the final G search, and the two GVA
-bounds of the G range go through one subtractor in two cycles. For example, a
-VS+G search with two VS levels whose nodes lie in one G range runs COVER and
-XLATE (nothing kept yet, so a G search follows), the G search's nodes, COVER
-and XLATE again (now covered, so the root's address is translated), the root's
-burst and DECIDE, COVER and XLATE for the leaf, the leaf's burst and DECIDE,
-GPA_SUM and GPA_ROOT, the final G search, BOUNDS, BOUNDS_HIGH, CLIP and FILL.
+After a burst every cycle does one bound compare or half of one wide add.
+Synthesis builds the adds as ripple-carry chains, so each wide add (44 bits,
+or 40 for the GVA bounds) takes two cycles: the low half writes the low half
+of its destination and a carry flop, and the high half follows from that carry
+in the next cycle. The cover check of a VS node (compare with the kept range
+and its permissions) is registered in a COVER cycle, XLATE and XLATE_HIGH then
+add the G offset to the node address, GPA_SUM and GPA_SUM_HIGH form the GPA
+before the final G search, BOUNDS_LOW and BOUNDS_HIGH give both GVA bounds of
+the G range, and the fill offset o1 + o2 is added in BOUNDS_HIGH and
+OFFSET_HIGH into the final G offset's register. The fill takes its offset
+through a select (the VS+G sum or the single descriptor's offset), which keeps
+both offset registers away from the fan-out into the range TLB's 32 entries.
+For example, a VS+G search with two VS levels whose nodes lie in one G range
+runs COVER and XLATE (nothing kept yet, so a G search follows), the G search's
+nodes, COVER, XLATE and XLATE_HIGH (now covered, so the root's address is
+translated), the root's burst and DECIDE, COVER, XLATE and XLATE_HIGH for the
+leaf, the leaf's burst and DECIDE, GPA_SUM, GPA_SUM_HIGH and GPA_ROOT, the
+final G search, BOUNDS_LOW, BOUNDS_HIGH, OFFSET_HIGH, CLIP and FILL.
 
 Shootdown
 ---------

@@ -7,7 +7,7 @@
 // cycle after its last beat. Under VS+G every VS node address goes through a
 // G range (found by a nested G search when the last one does not cover it),
 // and the VS descriptor is finally intersected with the G range of its GPA.
-// Each cycle after a burst does at most one wide add or one bound compare.
+// After a burst each cycle does one bound compare or half of one wide add.
 
 module cpt_range_walker
   import cpt_pkg::*;
@@ -46,6 +46,16 @@ module cpt_range_walker
   // The GVA to GPA shift of a VS+G search lies between -2^36 and 2^38
   localparam int unsigned SHIFT_W = PN_W + 2;
 
+  // Wide adds take two cycles, the low half first, so that no ripple carry
+  // runs through more than about 22 bits in one cycle
+  localparam int unsigned ADD_LOW_W = PPN_W / 2;
+  localparam int unsigned ADD_HIGH_W = PPN_W - ADD_LOW_W;
+  localparam int unsigned NODE_LOW_W = 6 + ADD_LOW_W;
+  localparam int unsigned NODE_HIGH_W = NODE_ADDR_W - NODE_LOW_W;
+  localparam int unsigned BOUND_LOW_W = SHIFT_W / 2;
+  localparam int unsigned BOUND_HIGH_W = SHIFT_W - BOUND_LOW_W;
+  localparam int unsigned GRANGE_HIGH_W = PN_W - BOUND_LOW_W;
+
   localparam logic [DEPTH_W-1:0] DEPTH_LAST = DEPTH_W'(RANGE_DEPTH_MAX - 1);
 
   // Error bits
@@ -53,17 +63,20 @@ module cpt_range_walker
   localparam int unsigned ERROR_AXI = 1;
   localparam int unsigned ERROR_DEPTH = 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RWALK_IDLE,
     RWALK_ISSUE,
     RWALK_BURST,
     RWALK_DECIDE,
     RWALK_COVER,
     RWALK_XLATE,
+    RWALK_XLATE_HIGH,
     RWALK_GPA_SUM,
+    RWALK_GPA_SUM_HIGH,
     RWALK_GPA_ROOT,
-    RWALK_BOUNDS,
+    RWALK_BOUNDS_LOW,
     RWALK_BOUNDS_HIGH,
+    RWALK_OFFSET_HIGH,
     RWALK_CLIP,
     RWALK_FILL
   } rwalk_state_e;
@@ -79,6 +92,17 @@ module cpt_range_walker
     logic [PN_W-1:0] base;
     logic [PN_W-1:0] limit;
   } span_t;
+
+  // One flop per add step, so that the adds' selects come straight from flops
+  typedef struct packed {
+    logic xlate;
+    logic xlate_high;
+    logic gpa;
+    logic gpa_high;
+    logic bounds;
+    logic bounds_high;
+    logic offset_high;
+  } add_step_t;
 
   typedef struct packed {
     logic [PPN_W-1:0] offset;
@@ -114,12 +138,20 @@ module cpt_range_walker
 
   logic [NODE_ADDR_W-1:0] req_addr_q;
   logic [NODE_ADDR_W-1:0] req_addr_d;
-  logic req_addr_load;
-  logic req_addr_clk;
+  logic [NODE_LOW_W-1:0] req_addr_low_q;
+  logic [NODE_HIGH_W-1:0] req_addr_high_q;
+  logic req_addr_low_load;
+  logic req_addr_high_load;
+  logic req_addr_low_clk;
+  logic req_addr_high_clk;
   logic [NODE_ADDR_W-1:0] vs_node_q;
   logic [NODE_ADDR_W-1:0] vs_node_d;
-  logic vs_node_load;
-  logic vs_node_clk;
+  logic [NODE_LOW_W-1:0] vs_node_low_q;
+  logic [NODE_HIGH_W-1:0] vs_node_high_q;
+  logic vs_node_low_load;
+  logic vs_node_high_load;
+  logic vs_node_low_clk;
+  logic vs_node_high_clk;
   logic [PN_W-1:0] prev_q;
   logic prev_load;
   logic prev_clk;
@@ -127,7 +159,6 @@ module cpt_range_walker
   span_t result_span_q;
   span_t result_span_d;
   attr_t result_attr_q;
-  attr_t result_attr_d;
   logic result_span_load;
   logic result_attr_load;
   logic result_span_clk;
@@ -137,12 +168,28 @@ module cpt_range_walker
   logic [PN_W-1:0] grange_limit_q;
   logic [PN_W-1:0] grange_base_d;
   logic [PN_W-1:0] grange_limit_d;
+  logic [BOUND_LOW_W-1:0] grange_base_low_q;
+  logic [GRANGE_HIGH_W-1:0] grange_base_high_q;
+  logic [BOUND_LOW_W-1:0] grange_limit_low_q;
+  logic [GRANGE_HIGH_W-1:0] grange_limit_high_q;
   attr_t grange_attr_q;
-  logic grange_base_load;
-  logic grange_limit_load;
+  attr_t grange_attr_d;
+  logic [ADD_LOW_W-1:0] grange_offset_low_q;
+  logic [ADD_HIGH_W-1:0] grange_offset_high_q;
+  pte_perm_t grange_perm_q;
+  logic grange_offset_low_load;
+  logic grange_offset_high_load;
+  logic grange_offset_low_clk;
+  logic grange_offset_high_clk;
+  logic grange_base_low_load;
+  logic grange_base_high_load;
+  logic grange_limit_low_load;
+  logic grange_limit_high_load;
   logic grange_attr_load;
-  logic grange_base_clk;
-  logic grange_limit_clk;
+  logic grange_base_low_clk;
+  logic grange_base_high_clk;
+  logic grange_limit_low_clk;
+  logic grange_limit_high_clk;
   logic grange_attr_clk;
 
   logic [2:0] error_q;
@@ -179,9 +226,23 @@ module cpt_range_walker
   logic vs_node_denied;
   logic cover_hit_q;
   logic cover_denied_q;
-  logic [PPN_W-1:0] gpa_sum;
-  logic [SHIFT_W-1:0] bound_gpa;
-  logic [SHIFT_W-1:0] bound_gva;
+  logic carry_gpa_q;
+  logic carry_xlate_q;
+  logic carry_offset_q;
+  logic carry_base_q;
+  logic carry_limit_q;
+  add_step_t add_step_q;
+  add_step_t add_step_d;
+  logic [ADD_LOW_W:0] gpa_low;
+  logic [ADD_HIGH_W-1:0] gpa_high;
+  logic [ADD_LOW_W:0] xlate_low;
+  logic [ADD_HIGH_W-1:0] xlate_high;
+  logic [ADD_LOW_W:0] offset_low;
+  logic [ADD_HIGH_W-1:0] offset_high;
+  logic [BOUND_LOW_W:0] base_low;
+  logic [BOUND_HIGH_W-1:0] base_high;
+  logic [BOUND_LOW_W:0] limit_low;
+  logic [BOUND_HIGH_W-1:0] limit_high;
   logic [VPN_W-1:0] clip_base;
   logic [VPN_W-1:0] clip_limit;
   logic g_search_start;
@@ -371,8 +432,29 @@ module cpt_range_walker
     end
   end
 
-  // GPA of the page under VS+G
-  assign gpa_sum = PPN_W'(page_q) + result_attr_q.offset;
+  // Wide adds, each in two halves with the carry of the low half registered
+  assign gpa_low = {1'b0, page_q[ADD_LOW_W-1:0]} + {1'b0, result_attr_q.offset[ADD_LOW_W-1:0]};
+  assign gpa_high = ADD_HIGH_W'(page_q[PN_W-1:ADD_LOW_W]) +
+      result_attr_q.offset[PPN_W-1:ADD_LOW_W] + ADD_HIGH_W'(carry_gpa_q);
+  assign xlate_low = {1'b0, vs_node_page[ADD_LOW_W-1:0]} +
+      {1'b0, grange_attr_q.offset[ADD_LOW_W-1:0]};
+  assign xlate_high = vs_node_page[PPN_W-1:ADD_LOW_W] + grange_attr_q.offset[PPN_W-1:ADD_LOW_W] +
+      ADD_HIGH_W'(carry_xlate_q);
+  assign offset_low = {1'b0, result_attr_q.offset[ADD_LOW_W-1:0]} +
+      {1'b0, grange_attr_q.offset[ADD_LOW_W-1:0]};
+  assign offset_high = result_attr_q.offset[PPN_W-1:ADD_LOW_W] +
+      grange_attr_q.offset[PPN_W-1:ADD_LOW_W] + ADD_HIGH_W'(carry_offset_q);
+
+  // Each low half's carry is taken every cycle. The operands of an add hold
+  // through its high half, except the G offset that the fill offset replaces,
+  // and its carry is read in the very next cycle.
+  always_ff @(posedge clk) begin
+    carry_gpa_q <= gpa_low[ADD_LOW_W];
+    carry_xlate_q <= xlate_low[ADD_LOW_W];
+    carry_offset_q <= offset_low[ADD_LOW_W];
+    carry_base_q <= base_low[BOUND_LOW_W];
+    carry_limit_q <= limit_low[BOUND_LOW_W];
+  end
 
   // Control
   always_comb begin
@@ -408,7 +490,7 @@ module cpt_range_walker
               end
             end
             DESCENT_NODE: state_d = RWALK_COVER;
-            default: state_d = RWALK_BOUNDS;
+            default: state_d = RWALK_BOUNDS_LOW;
           endcase
         end
       end
@@ -419,11 +501,13 @@ module cpt_range_walker
         if (stale || (cover_hit_q ? cover_denied_q : vs_node_above_space)) begin
           state_d = RWALK_IDLE;
         end else begin
-          state_d   = RWALK_ISSUE;
+          state_d   = cover_hit_q ? RWALK_XLATE_HIGH : RWALK_ISSUE;
           descent_d = cover_hit_q ? DESCENT_MAIN : DESCENT_NODE;
         end
       end
-      RWALK_GPA_SUM: state_d = stale ? RWALK_IDLE : RWALK_GPA_ROOT;
+      RWALK_XLATE_HIGH: state_d = stale ? RWALK_IDLE : RWALK_ISSUE;
+      RWALK_GPA_SUM: state_d = stale ? RWALK_IDLE : RWALK_GPA_SUM_HIGH;
+      RWALK_GPA_SUM_HIGH: state_d = stale ? RWALK_IDLE : RWALK_GPA_ROOT;
       RWALK_GPA_ROOT: begin
         if (stale || vs_node_above_space) begin
           state_d = RWALK_IDLE;
@@ -432,8 +516,9 @@ module cpt_range_walker
           descent_d = DESCENT_FINAL;
         end
       end
-      RWALK_BOUNDS: state_d = stale ? RWALK_IDLE : RWALK_BOUNDS_HIGH;
-      RWALK_BOUNDS_HIGH: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
+      RWALK_BOUNDS_LOW: state_d = stale ? RWALK_IDLE : RWALK_BOUNDS_HIGH;
+      RWALK_BOUNDS_HIGH: state_d = stale ? RWALK_IDLE : RWALK_OFFSET_HIGH;
+      RWALK_OFFSET_HIGH: state_d = stale ? RWALK_IDLE : RWALK_CLIP;
       RWALK_CLIP: state_d = stale ? RWALK_IDLE : RWALK_FILL;
       RWALK_FILL: begin
         if (stale || !fill_ctx_valid || fill_faults || rtlb_rwalk_fill_ready) state_d = RWALK_IDLE;
@@ -444,6 +529,24 @@ module cpt_range_walker
 
   // Also taken on the way to IDLE, where it does no harm
   assign g_search_start = (state_q == RWALK_XLATE && !cover_hit_q) || state_q == RWALK_GPA_ROOT;
+
+  always_comb begin
+    add_step_d.xlate = state_d == RWALK_XLATE;
+    add_step_d.xlate_high = state_d == RWALK_XLATE_HIGH;
+    add_step_d.gpa = state_d == RWALK_GPA_SUM;
+    add_step_d.gpa_high = state_d == RWALK_GPA_SUM_HIGH;
+    add_step_d.bounds = state_d == RWALK_BOUNDS_LOW;
+    add_step_d.bounds_high = state_d == RWALK_BOUNDS_HIGH;
+    add_step_d.offset_high = state_d == RWALK_OFFSET_HIGH;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_step_q <= '0;
+    end else begin
+      add_step_q <= add_step_d;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,59 +583,96 @@ module cpt_range_walker
 
   // Node address on the AR channel
   always_comb begin
-    req_addr_load = 1'b0;
+    req_addr_low_load = 1'b0;
+    req_addr_high_load = 1'b0;
     req_addr_d = axi_rwalk_beat_data[PA_W-1:6];
     if (start) begin
-      req_addr_load = 1'b1;
+      req_addr_low_load = 1'b1;
+      req_addr_high_load = 1'b1;
       req_addr_d = start_root.node;
     end else if (child_capture && !capture_into_vs) begin
-      req_addr_load = 1'b1;
-    end else if (state_q == RWALK_XLATE && cover_hit_q) begin
-      req_addr_load = 1'b1;
-      req_addr_d = {vs_node_page + grange_attr_q.offset, vs_node_q[5:0]};
+      req_addr_low_load = 1'b1;
+      req_addr_high_load = 1'b1;
+    end else if (add_step_q.xlate && cover_hit_q) begin
+      req_addr_low_load = 1'b1;
+      req_addr_d[NODE_LOW_W-1:0] = {xlate_low[ADD_LOW_W-1:0], vs_node_q[5:0]};
+    end else if (add_step_q.xlate_high) begin
+      req_addr_high_load = 1'b1;
+      req_addr_d[NODE_ADDR_W-1:NODE_LOW_W] = xlate_high;
     end else if (g_search_start) begin
-      req_addr_load = 1'b1;
+      req_addr_low_load = 1'b1;
+      req_addr_high_load = 1'b1;
       req_addr_d = lookup_snapshot.range_root_g.node;
     end
   end
 
-  cpt_clock_gate u_req_addr_gate (
+  cpt_clock_gate u_req_addr_low_gate (
       .clk      (clk),
-      .enable   (req_addr_load),
-      .gated_clk(req_addr_clk)
+      .enable   (req_addr_low_load),
+      .gated_clk(req_addr_low_clk)
   );
 
-  always_ff @(posedge req_addr_clk) begin
-    req_addr_q <= req_addr_d;
+  cpt_clock_gate u_req_addr_high_gate (
+      .clk      (clk),
+      .enable   (req_addr_high_load),
+      .gated_clk(req_addr_high_clk)
+  );
+
+  always_ff @(posedge req_addr_low_clk) begin
+    req_addr_low_q <= req_addr_d[NODE_LOW_W-1:0];
   end
+
+  always_ff @(posedge req_addr_high_clk) begin
+    req_addr_high_q <= req_addr_d[NODE_ADDR_W-1:NODE_LOW_W];
+  end
+
+  assign req_addr_q = {req_addr_high_q, req_addr_low_q};
 
   assign rwalk_axi_req_valid = state_q == RWALK_ISSUE;
   assign rwalk_axi_req_addr  = {req_addr_q, 6'b0};
 
   // VS node address (a GPA), later the GPA page of the final G search
   always_comb begin
-    vs_node_load = 1'b0;
+    vs_node_low_load = 1'b0;
+    vs_node_high_load = 1'b0;
     vs_node_d = axi_rwalk_beat_data[PA_W-1:6];
     if (start) begin
-      vs_node_load = 1'b1;
+      vs_node_low_load = 1'b1;
+      vs_node_high_load = 1'b1;
       vs_node_d = lookup_snapshot.range_root_vs.node;
     end else if (child_capture && capture_into_vs) begin
-      vs_node_load = 1'b1;
-    end else if (state_q == RWALK_GPA_SUM) begin
-      vs_node_load = 1'b1;
-      vs_node_d = {gpa_sum, 6'b0};
+      vs_node_low_load = 1'b1;
+      vs_node_high_load = 1'b1;
+    end else if (add_step_q.gpa) begin
+      vs_node_low_load = 1'b1;
+      vs_node_d[NODE_LOW_W-1:0] = {gpa_low[ADD_LOW_W-1:0], 6'b0};
+    end else if (add_step_q.gpa_high) begin
+      vs_node_high_load = 1'b1;
+      vs_node_d[NODE_ADDR_W-1:NODE_LOW_W] = gpa_high;
     end
   end
 
-  cpt_clock_gate u_vs_node_gate (
+  cpt_clock_gate u_vs_node_low_gate (
       .clk      (clk),
-      .enable   (vs_node_load),
-      .gated_clk(vs_node_clk)
+      .enable   (vs_node_low_load),
+      .gated_clk(vs_node_low_clk)
   );
 
-  always_ff @(posedge vs_node_clk) begin
-    vs_node_q <= vs_node_d;
+  cpt_clock_gate u_vs_node_high_gate (
+      .clk      (clk),
+      .enable   (vs_node_high_load),
+      .gated_clk(vs_node_high_clk)
+  );
+
+  always_ff @(posedge vs_node_low_clk) begin
+    vs_node_low_q <= vs_node_d[NODE_LOW_W-1:0];
   end
+
+  always_ff @(posedge vs_node_high_clk) begin
+    vs_node_high_q <= vs_node_d[NODE_ADDR_W-1:NODE_LOW_W];
+  end
+
+  assign vs_node_q = {vs_node_high_q, vs_node_low_q};
 
   // The main descriptor, and the combined range after clipping
   always_comb begin
@@ -546,16 +686,7 @@ module cpt_range_walker
     end
   end
 
-  always_comb begin
-    result_attr_load = 1'b0;
-    result_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
-    if (beat_take && attr_beat && take_attr_q && descent_q == DESCENT_MAIN) begin
-      result_attr_load = 1'b1;
-    end else if (state_q == RWALK_BOUNDS_HIGH) begin
-      result_attr_load = 1'b1;
-      result_attr_d = {result_attr_q.offset + grange_attr_q.offset, result_attr_q.perm};
-    end
-  end
+  assign result_attr_load = beat_take && attr_beat && take_attr_q && descent_q == DESCENT_MAIN;
 
   cpt_clock_gate u_result_span_gate (
       .clk      (clk),
@@ -574,7 +705,7 @@ module cpt_range_walker
   end
 
   always_ff @(posedge result_attr_clk) begin
-    result_attr_q <= result_attr_d;
+    result_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
   end
 
   // G range: the last one found, reused while it covers the VS nodes
@@ -588,49 +719,99 @@ module cpt_range_walker
     end
   end
 
-  // Bounds of the G range in GVA space, the lower one in BOUNDS and the upper
-  // one in BOUNDS_HIGH through one subtractor. The page is below 2^36 and its
-  // GPA below 2^38, so the shift (GPA - page) is the low 40 bits of the VS
-  // offset taken as signed. The lower bound is at most the page and the upper
-  // bound at least the page, so a sign and a 36-bit overflow flag are all we
-  // keep beyond the low bits.
-  assign bound_gpa = SHIFT_W'(state_q == RWALK_BOUNDS ? grange_base_q : grange_limit_q);
-  assign bound_gva = bound_gpa - result_attr_q.offset[SHIFT_W-1:0];
+  // Bounds of the G range in GVA space, low halves in BOUNDS_LOW and high
+  // halves in BOUNDS_HIGH. The page is below 2^36 and its GPA below 2^38, so
+  // the shift (GPA - page) is the low 40 bits of the VS offset taken as signed.
+  // The lower bound is at most the page and the upper bound at least the
+  // page, so a sign and a 36-bit overflow flag are all we keep beyond the low
+  // bits.
+  assign base_low = {1'b0, grange_base_q[BOUND_LOW_W-1:0]} +
+      {1'b0, ~result_attr_q.offset[BOUND_LOW_W-1:0]} + (BOUND_LOW_W + 1)'(1);
+  assign base_high = BOUND_HIGH_W'(grange_base_q[PN_W-1:BOUND_LOW_W]) +
+      ~result_attr_q.offset[SHIFT_W-1:BOUND_LOW_W] + BOUND_HIGH_W'(carry_base_q);
+  assign limit_low = {1'b0, grange_limit_q[BOUND_LOW_W-1:0]} +
+      {1'b0, ~result_attr_q.offset[BOUND_LOW_W-1:0]} + (BOUND_LOW_W + 1)'(1);
+  assign limit_high = BOUND_HIGH_W'(grange_limit_q[PN_W-1:BOUND_LOW_W]) +
+      ~result_attr_q.offset[SHIFT_W-1:BOUND_LOW_W] + BOUND_HIGH_W'(carry_limit_q);
 
+  // The add steps pick the data and the descriptor hit only enables, so the
+  // beat compare stays off the data select
   always_comb begin
-    grange_base_load = 1'b0;
+    grange_base_low_load = (descriptor_hit && descent_q != DESCENT_MAIN) || add_step_q.bounds;
+    grange_base_high_load = (descriptor_hit && descent_q != DESCENT_MAIN) ||
+        add_step_q.bounds_high;
     grange_base_d = prev_q;
-    if (descriptor_hit && descent_q != DESCENT_MAIN) begin
-      grange_base_load = 1'b1;
-    end else if (state_q == RWALK_BOUNDS) begin
-      grange_base_load = 1'b1;
-      grange_base_d = {1'b0, bound_gva[SHIFT_W-1], bound_gva[VPN_W-1:0]};
+    if (add_step_q.bounds) begin
+      grange_base_d[BOUND_LOW_W-1:0] = base_low[BOUND_LOW_W-1:0];
+    end
+    if (add_step_q.bounds_high) begin
+      grange_base_d[PN_W-1:BOUND_LOW_W] = {
+        1'b0, base_high[BOUND_HIGH_W-1], base_high[VPN_W-BOUND_LOW_W-1:0]
+      };
     end
   end
 
   always_comb begin
-    grange_limit_load = 1'b0;
+    grange_limit_low_load = (descriptor_hit && descent_q != DESCENT_MAIN) || add_step_q.bounds;
+    grange_limit_high_load = (descriptor_hit && descent_q != DESCENT_MAIN) ||
+        add_step_q.bounds_high;
     grange_limit_d = word_page;
-    if (descriptor_hit && descent_q != DESCENT_MAIN) begin
-      grange_limit_load = 1'b1;
-    end else if (state_q == RWALK_BOUNDS_HIGH) begin
-      grange_limit_load = 1'b1;
-      grange_limit_d = {1'b0, bound_gva[SHIFT_W-1:VPN_W] != '0, bound_gva[VPN_W-1:0]};
+    if (add_step_q.bounds) begin
+      grange_limit_d[BOUND_LOW_W-1:0] = limit_low[BOUND_LOW_W-1:0];
+    end
+    if (add_step_q.bounds_high) begin
+      grange_limit_d[PN_W-1:BOUND_LOW_W] = {
+        1'b0,
+        limit_high[BOUND_HIGH_W-1:VPN_W-BOUND_LOW_W] != '0,
+        limit_high[VPN_W-BOUND_LOW_W-1:0]
+      };
     end
   end
 
-  assign grange_attr_load = beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN;
+  // The fill offset o1 + o2 of a VS+G search replaces the final G offset, low
+  // half in BOUNDS_HIGH and high half in OFFSET_HIGH. The fill takes its offset
+  // through a select, which keeps both offset registers off the fan-out of the
+  // range TLB's 32 entries.
+  always_comb begin
+    grange_attr_load = 1'b0;
+    grange_offset_low_load = 1'b0;
+    grange_offset_high_load = 1'b0;
+    grange_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+    if (beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN) begin
+      grange_attr_load = 1'b1;
+      grange_offset_low_load = 1'b1;
+      grange_offset_high_load = 1'b1;
+    end else if (add_step_q.bounds_high) begin
+      grange_offset_low_load = 1'b1;
+      grange_attr_d.offset[ADD_LOW_W-1:0] = offset_low[ADD_LOW_W-1:0];
+    end else if (add_step_q.offset_high) begin
+      grange_offset_high_load = 1'b1;
+      grange_attr_d.offset[PPN_W-1:ADD_LOW_W] = offset_high;
+    end
+  end
 
-  cpt_clock_gate u_grange_base_gate (
+  cpt_clock_gate u_grange_base_low_gate (
       .clk      (clk),
-      .enable   (grange_base_load),
-      .gated_clk(grange_base_clk)
+      .enable   (grange_base_low_load),
+      .gated_clk(grange_base_low_clk)
   );
 
-  cpt_clock_gate u_grange_limit_gate (
+  cpt_clock_gate u_grange_base_high_gate (
       .clk      (clk),
-      .enable   (grange_limit_load),
-      .gated_clk(grange_limit_clk)
+      .enable   (grange_base_high_load),
+      .gated_clk(grange_base_high_clk)
+  );
+
+  cpt_clock_gate u_grange_limit_low_gate (
+      .clk      (clk),
+      .enable   (grange_limit_low_load),
+      .gated_clk(grange_limit_low_clk)
+  );
+
+  cpt_clock_gate u_grange_limit_high_gate (
+      .clk      (clk),
+      .enable   (grange_limit_high_load),
+      .gated_clk(grange_limit_high_clk)
   );
 
   cpt_clock_gate u_grange_attr_gate (
@@ -639,17 +820,50 @@ module cpt_range_walker
       .gated_clk(grange_attr_clk)
   );
 
-  always_ff @(posedge grange_base_clk) begin
-    grange_base_q <= grange_base_d;
+  cpt_clock_gate u_grange_offset_low_gate (
+      .clk      (clk),
+      .enable   (grange_offset_low_load),
+      .gated_clk(grange_offset_low_clk)
+  );
+
+  cpt_clock_gate u_grange_offset_high_gate (
+      .clk      (clk),
+      .enable   (grange_offset_high_load),
+      .gated_clk(grange_offset_high_clk)
+  );
+
+  always_ff @(posedge grange_base_low_clk) begin
+    grange_base_low_q <= grange_base_d[BOUND_LOW_W-1:0];
   end
 
-  always_ff @(posedge grange_limit_clk) begin
-    grange_limit_q <= grange_limit_d;
+  always_ff @(posedge grange_base_high_clk) begin
+    grange_base_high_q <= grange_base_d[PN_W-1:BOUND_LOW_W];
   end
+
+  always_ff @(posedge grange_limit_low_clk) begin
+    grange_limit_low_q <= grange_limit_d[BOUND_LOW_W-1:0];
+  end
+
+  always_ff @(posedge grange_limit_high_clk) begin
+    grange_limit_high_q <= grange_limit_d[PN_W-1:BOUND_LOW_W];
+  end
+
+  assign grange_base_q  = {grange_base_high_q, grange_base_low_q};
+  assign grange_limit_q = {grange_limit_high_q, grange_limit_low_q};
 
   always_ff @(posedge grange_attr_clk) begin
-    grange_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+    grange_perm_q <= grange_attr_d.perm;
   end
+
+  always_ff @(posedge grange_offset_low_clk) begin
+    grange_offset_low_q <= grange_attr_d.offset[ADD_LOW_W-1:0];
+  end
+
+  always_ff @(posedge grange_offset_high_clk) begin
+    grange_offset_high_q <= grange_attr_d.offset[PPN_W-1:ADD_LOW_W];
+  end
+
+  assign grange_attr_q = {grange_offset_high_q, grange_offset_low_q, grange_perm_q};
 
   // Intersection with the VS descriptor
   always_comb begin
@@ -686,7 +900,7 @@ module cpt_range_walker
     rwalk_rtlb_fill.ctx = ctx_cur_idx[fill_virtual];
     rwalk_rtlb_fill.base = result_span_q.base[VPN_W-1:0];
     rwalk_rtlb_fill.limit = result_span_q.limit[VPN_W-1:0];
-    rwalk_rtlb_fill.offset = result_attr_q.offset;
+    rwalk_rtlb_fill.offset = stage_q == STAGE_VSG ? grange_attr_q.offset : result_attr_q.offset;
     rwalk_rtlb_fill.perm_s1 = stage_q == STAGE_G ? '0 : result_attr_q.perm;
     case (stage_q)
       STAGE_G:   rwalk_rtlb_fill.perm_g = result_attr_q.perm;

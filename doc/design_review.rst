@@ -13,6 +13,8 @@ the range TLB's shootdown compare onto the front end's key register and added
 the G-stage check of VS node reads was reviewed in the same way, and found
 TR-1 to TR-3. The plan that stops filling ranges whose every access faults, so
 that the range TLB stores three permission bits fewer per entry, found PR-1.
+The later split of the range walker's wide adds into two halves over two
+cycles was reviewed the same way (AS-1).
 The area and timing changes of the front end were reviewed in the same way
 (FE-1 onwards).
 The rework of the page TLB's valid bits, 1 GiB invalidation match and probe
@@ -487,3 +489,16 @@ models run under ``make model``, outside CI.
      - The interface specification gives a TIMEOUT guide for 16 nodes
        (about 348,000 cycles) and says why no bound in cycles is given.
      - ring16 ``ring_fair`` (figure with every node injecting).
+   * - AS-1
+     - Add-split review. The fill offset o1 + o2 now overwrites the final G
+       offset from BOUNDS_HIGH on, while the G range stays marked valid. A
+       later use of the kept range in the same search would translate a node
+       with the sum instead of the G offset.
+     - none (no such use exists, because the final G search is the last use)
+     - The kept range's valid flag is also cleared in BOUNDS_HIGH. Checked
+       with it: a bump in each new state, reset in mid-search, operands that
+       must hold through a high half, the GVA bounds' sign and flag at the
+       top of the space. No fault found.
+     - dv/unit/range_walker (VS+G searches with fills, bumps and resets),
+       range walker checker ``a_g_range_cleared``, top-level ``gpa_combined``,
+       ``make synth`` (the walker's paths meet the clock in the flat run).

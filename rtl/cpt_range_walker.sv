@@ -708,11 +708,13 @@ module cpt_range_walker
     result_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
   end
 
-  // G range: the last one found, reused while it covers the VS nodes
+  // G range: the last one found, reused while it covers the VS nodes. The
+  // fill offset overwrites its offset from BOUNDS_HIGH on, so it is dropped
+  // there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grange_valid_q <= 1'b0;
-    end else if (start || g_search_start) begin
+    end else if (start || g_search_start || add_step_q.bounds_high) begin
       grange_valid_q <= 1'b0;
     end else if (state_q == RWALK_DECIDE && leaf_found && descent_q != DESCENT_MAIN) begin
       grange_valid_q <= 1'b1;

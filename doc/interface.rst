@@ -719,7 +719,7 @@ An internal node's child index is the number of its keys that are at or below th
 
 A page P inside a descriptor translates to PPN = (P + offset) mod 2^44. A node with the valid bit clear, a count out of range, unsorted keys, a limit below the base or any reserved bit set is malformed. A malformed node, an AXI error in any beat, or a tree deeper than eight levels ends the search without a fill and sets the matching ERROR bit. A search that finds no descriptor ends without a fill and without an error. An AXI error ranks above a malformed node, which ranks above a tree that is too deep (the eighth node of one table search is internal). A search that a shootdown made stale reports no error and fills nothing.
 
-Under VS+G the range walker searches the VS table for the GVA page, translating every VS node address through a G range found in the G table (within one search it reuses the last G range while that covers the node, and a node address that no G range covers ends the search without a fill or error). With the VS descriptor (base1, limit1, o1) the GPA page is page + o1, and a search of the G table for that GPA gives (base2, limit2, o2). The fill is the intersection of the two in GVA space with offset o1 + o2 and both descriptors' permission bits. Reading a VS node is an implicit G-stage access, so the G range that translates its address must have R, A and U set (MXR does not apply). When one of them is clear, the search ends without reading the node, without a fill and without an ERROR bit, as for a node that no G range covers. No request waits for a range search, so there is no one to take a guest-page fault, and a later access to such a page faults in its page walk as the privileged specification requires. A range fill needs an index for its context, so no range fill is made while the current context has none yet. Range entries hold VPNs below 2^36, so a descriptor with a limit at or above 2^36 in an S, VS or G-only search gives no fill. A range whose every access would fault gives no fill either: a stage-1 descriptor with A clear, or a G-stage descriptor with A or U clear (every G-stage access counts as a user access). Each access to such a page then walks the page tables and gets its fault there. The range table must agree with the page tables, which is the software's duty: a range entry only serves later lookups.
+Under VS+G the range walker searches the VS table for the GVA page, translating every VS node address through a G range found in the G table (within one search it reuses the last G range while that covers the node, and a node address that no G range covers ends the search without a fill or error). With the VS descriptor (base1, limit1, o1) the GPA page is page + o1, and a search of the G table for that GPA gives (base2, limit2, o2). The fill is the intersection of the two in GVA space with offset o1 + o2 and both descriptors' permission bits. Reading a VS node is an implicit G-stage access, so the G range that translates its address must have R, A and U set (MXR does not apply). When one of them is clear, the search ends without reading the node, without a fill and without an ERROR bit, as for a node that no G range covers. No request waits for a range search, so there is no one to take a guest-page fault, and a later access to such a page faults in its page walk as the privileged specification requires. A range fill needs an index for its context, so no range fill is made while the current context has none yet. Range entries hold VPNs below 2^36, so a descriptor with a limit at or above 2^36 in an S, VS or G-only search gives no fill. Under VS+G the same holds for the VS descriptor, even when the intersection would lie below 2^36, while the G descriptor may reach up to 2^38 because the intersection is taken in GVA space. A stage-1 descriptor with G set fills a global entry, exactly as a global leaf PTE would: it serves every address space of its regime (of its VMID under V=1), and INV_RANGE and INV_ASID that name an ASID spare it. A range whose every access would fault gives no fill either: a stage-1 descriptor with A clear, or a G-stage descriptor with A or U clear (every G-stage access counts as a user access). Each access to such a page then walks the page tables and gets its fault there. The range table must agree with the page tables, which is the software's duty: a range entry only serves later lookups.
 
 Where requests meet
 -------------------

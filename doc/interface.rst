@@ -673,7 +673,7 @@ Other nodes can keep a node's receive buffer full every time its engine becomes 
 
 A node's oldest queued command is eligible while the node is not purging and has fewer than four commands on the ring. The node counts the ring commands its engine starts while its oldest queued command is eligible. Markers, fences and its own returns do not count. The count restarts when a local command starts and when the queue empties, and it stops at the threshold T = 32. A node whose count is at T and whose oldest queued command is eligible is starving. A starving node sets its own bit (bit 38 + node ID of the first-page flit) in every ring command it starts. Every other node forwards the mask as it received it, and a node sends its own commands with a zero mask.
 
-When a node retires or drops a returning command of its own, it adds that command's mask bits, except its own, to a 16-bit hold mask. While the hold mask is not zero, the node starts no local command unless it is starving itself. Bit s clears when a ring command or a release marker from initiator s leaves the receive buffer. A purge marker that leaves the receive buffer, of any node, clears the whole mask, because a reset somewhere may have lost the command that would have cleared a bit. A reset of the node clears it too. Purge markers, release markers and fences are never held back. Starving nodes ignore the hold mask because two starving nodes can hold each other's bit, and neither would ever start if both waited.
+When a returning command of the node's own reaches the head of its receive buffer (to be retired or dropped), the node adds that command's mask bits, except its own, to a 16-bit hold mask. While the hold mask is not zero, the node starts no local command unless it is starving itself. Bit s clears when a ring command or a release marker from initiator s leaves the receive buffer. A purge marker that leaves the receive buffer, of any node, clears the whole mask, because a reset somewhere may have lost the command that would have cleared a bit. A reset of the node clears it too. Purge markers, release markers and fences are never held back. Starving nodes ignore the hold mask because two starving nodes can hold each other's bit, and neither would ever start if both waited.
 
 A node that has marked a command since its last local start owes a release. Its next local command pays it. If its queue empties first (its queued commands timed out), or a command pushed after that is held back, it sends one release marker instead, so that no node stays held back for it. A release marker is a marker flit with header bit 7 set, sent under the same rule as a purge marker. It passes other nodes like a purge marker, never ends a purge and is dropped when it returns.
 

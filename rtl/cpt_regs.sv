@@ -312,8 +312,8 @@ module cpt_regs
 
   // Last page of base + length - 1, summed in pages two bits wider than a
   // page number, so a carry past the top of the address space saturates
-  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length_pages) +
-      {(PN_W + 2){len_offset_zero_q}};
+  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length_pages) + '1 +
+      (PN_W + 2)'(!len_offset_zero_q);
 
   always_comb begin
     first_page = base_page;

@@ -356,7 +356,10 @@ module cpt_ring_node
   assign rx_head_pop = (load == LOAD_RING) || own_marker_take || own_return_drop ||
       (return_retire && (return_distance == '0));
   assign ring_start = (load == LOAD_RING) && !rx_head_marker;
-  assign own_return_take = rx_head_pop && rx_head_own && !rx_head_marker;
+  // The mask of an own return is taken while it waits at the head, not when
+  // it leaves, to keep the return compare off this path. Taking it twice
+  // changes nothing.
+  assign own_return_take = rx_head_own && !rx_head_marker;
   assign marker_take = rx_head_pop && rx_head_marker;
 
   // Wait count, starvation marks and hold-back

@@ -7,7 +7,7 @@ Targets missed
 --------------
 
 - The cell target is missed. ``make synth`` (slow corner, RVT) gives 46,713 standard cells for the whole block against 38,000. The largest items are the range TLB (about 10,000, with 4,320 entry flops and 64 comparators), the two walk caches (about 8,400 together), and the lookup slots. Two measured savings are already in (the sampled context copy in the front end and the walk caches' duplicate-check comparators, about 5,000 cells together). The next candidates are one walk cache shared by both stages (about 2,500, with the reads-per-walk figure to be measured again) and the range TLB's offsets and permissions in a register file (about 2,400, at one more cycle per range hit).
-- The clock is not met before layout. ``make synth`` reports 620 endpoints that miss 1,739 ps in its static report without buffering, and its own layout estimate misses by 18 ps. The worst are the range walker's result and node-translation registers (up to 438 ps short, through its 44-bit node-address add and the bound compare in one cycle) and the range TLB's stage-1 compare and select (146 ps, from the shootdown's compare-input select). These paths still have to be pipelined in the RTL, and no layout has been run.
+- The clock is not met before layout. ``make synth`` reports 620 endpoints that miss 1,739 ps in its static report without buffering, and its own layout estimate misses by 18 ps. The worst are the range walker's result and node-translation registers (up to 438 ps short, through its 44-bit node-address add and the bound compare in one cycle) and the range TLB's stage-1 compare and select (146 ps, from the shootdown's compare-input select). These paths still have to be pipelined in the RTL. The routed layout of ``make pnr`` meets the clock at both corners (README), because the router's repairs (resizing, rebuilt logic cones and clock skew) recover these paths, so the miss is in the synthesis view only.
 - The front end's ``cpt_lookup`` measures 4,781 cells in ``make synth SYNTH_KEEP="..."`` with every unit kept, against the 4,200 it was given of the block's cell budget (``cpt_context_table`` measures 1,312 against 1,500). Measured by removing each part from a scratch copy, the largest remaining items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900), the 332-bit snapshot with its change compare (about 440 for the compare) and the clearing of faulted fields at the ports (about 160). Each is needed by the interface or by the per-slot permission check, so no further saving was found without a change of behaviour.
 - The register block measures 1,019 cells in ``make synth SYNTH_KEEP="cpt_ring_node cpt_ring_rx cpt_regs"`` against its budget of 1,000, and the ring node with its receive buffer 2,849 against 2,900 with the fairness rules. Earlier runs of the same RTL gave 987 to 1,000 for the register block. Its conversion of base and length to the last page, written straight into the ring node's queue, is the slowest path of both units: 1.3 ps to spare in the flat ``make synth`` and 50 ps short in that kept run. Registering the sum in the APB setup phase would give it a cycle, for about 40 cells, and was not done.
 - The walk caches miss their unit budget of 2,700 cells each in ``make synth`` with the walker's five modules kept (``SYNTH_KEEP``): 3,393 for the stage-1 cache and 3,859 for the G-stage cache. Both still store every tag at the widest prefix their levels need (the stage-1 cache only drops the bits below level 1). Tags as wide as each level's prefix need entries set aside per level, which changes what the caches hold and how they replace, so it needs a design review and a new reads-per-walk measurement, and it was not done. The AXI master and fill queue (417 and 299) are 16 cells over their joint budget of 700 in the same run. The flat run has no failing endpoint in these units.
@@ -16,7 +16,8 @@ Targets missed
 Features and checks not done
 ----------------------------
 
-- ``make pnr`` does not exist. No layout, no routed-netlist equivalence check and no gate-level simulation has been run.
+- Sign-off (``make pnr``) runs no DRC deck beyond the router's own rules and no LVS, because the PDK has neither for ASAP7. It writes the flow's antenna, slew, capacitance and fan-out reports but does not check them, and it runs the gate-level tests on the synthesized netlist with zero delays, not on the routed netlist with its delays.
+- The router's sign-off reading of timing (its sign-off aim, see tools/README.rst) is the only one run. No separate timing tool checks the routed layout.
 - The ring model's ``ring_reset`` configuration took 30 minutes with two threads on a heavily loaded shared machine, over the five-minute limit for a model run. It was not timed on an idle machine, where the same configuration before the fairness rules took 80 s.
 - The ring's injection bound (261 ring commands on 16 nodes) is model-checked only on two and three nodes with a lower threshold. For 16 nodes it rests on the argument in doc/architecture.rst and on the ``ring_fair`` test, which checks it on every command of one seed. No bound in cycles is given, because a node's time per command depends on how long its downstream neighbour refuses flits.
 

@@ -1,0 +1,119 @@
+Layout and sign-off
+===================
+
+``make pnr`` takes the block from RTL to a routed ASAP7 layout and checks it.
+Synthesis runs first at the slow corner (the same run as ``make synth``, into
+``build/pnr/TOP/synth/``), and its netlist is handed to the stock
+OpenROAD-flow-scripts flow for ASAP7, which floorplans, places, builds the
+clock tree, routes and writes the final reports under
+``build/pnr/TOP/flow/``. Every top uses the one config ``syn/pnr/config.mk``
+and the one SDC ``syn/cpt_top.sdc``. The router and its settings are described
+in ``tools/README.rst``.
+
+The four page-TLB ways are ``fakeram_256x128`` macros, read from the
+platform's LEF and Liberty (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``) and
+placed with a 2 um halo. Clock gates are allowed: the config drops ``ICG*``
+from the platform's don't-use list, which it has to override because the
+platform file is read after it.
+
+Whole block or unit by unit
+---------------------------
+
+The block is laid out whole if synthesis gives 40,000 standard cells or fewer.
+Past that it is laid out unit by unit, each of the ten first-level units of
+``cpt_top`` as its own top, synthesized alone and constrained by the same SDC,
+so each unit port leaves a fifth of the period to the logic outside it, as
+the block's ports do. ``cpt_top`` itself holds only wiring and the two reset
+synchronizers, which are not laid out in that mode. ``make pnr PNR_TOPS="..."``
+names the tops instead, for example ``PNR_TOPS=cpt_top`` for the whole block
+whatever its size. The run prints which tops it laid out.
+
+A unit laid out alone takes its inputs at a fiftieth of the period after the
+clock edge at the port, while its registers see that edge a clock-tree latency
+later (about 150 ps), so most of its input bits need hold buffers. The
+resizer stops at a fifth of the cell count by default, which the lookup front
+end exceeds, so ``syn/pnr/hold_repair.tcl`` repeats the hold repair after the
+clock tree without that limit. The smaller units also have more port bits
+than one metal layer has tracks around their core (the shootdown engine has
+1,188 on a core of about 18 um by 18 um), so pins are placed on M4 and M6
+along the horizontal edges and on M5 and M7 along the vertical ones.
+
+Corners and timing
+------------------
+
+Both corners are timed in every step and in the final report:
+
+======  =========================  =======================================
+Corner  Libraries                  Checked for
+======  =========================  =======================================
+WC      SS, 0.63 V, 100 C (RVT)    setup and hold
+BC      FF, 0.77 V, 25 C (RVT)     setup and hold
+======  =========================  =======================================
+
+The macro has only a typical Liberty, so both corners take it. The final
+report times the routed layout with extracted parasitics and a propagated
+clock at 575 MHz (1,739 ps). The router is told to time every step after
+synthesis as sign-off reads it, with wire coupling and a share on late data
+above the plain library tables, and the figures in the README are that
+reading. Timed by the plain tables alone, a layout shows more setup slack and
+could pass there while failing at sign-off. There are no timing exceptions.
+
+Checks
+------
+
+=========================  ==============================================  =======================================
+Check                      How                                             Passes when
+=========================  ==============================================  =======================================
+routing                    unrouted signal nets counted in the database    none, and the router calls it routed
+router DRC                 the detailed router's last violation count      0
+setup, each corner         worst slack of every path group                 0 ps or more
+hold, each corner          worst slack of every path group                 0 ps or more
+equivalence                routed netlist against the RTL                  proved equal
+gate-level test            the synthesized block runs ``random``, seed 1   the test passes
+reset from unknown         the synthesized block starts from X             every control output known
+=========================  ==============================================  =======================================
+
+``syn/pnr/signoff.tcl`` runs after the flow's final report and writes
+``reports/asap7/TOP/base/6_signoff.rpt`` with the cell count, areas,
+utilization, worst and total negative setup and hold slack per corner, and the
+unrouted-net count, along with the worst paths of each corner beside it
+(``6_signoff_setup_WC.rpt`` and the like). ``syn/pnr/report.py`` prints these
+figures and the DRC count for each top, and fails on a missing report or
+section and on any line it cannot read. Cells are the netlist's standard
+cells after layout (buffers and clock tree included, taps, fillers and decaps
+not), and utilization is cell and macro area over core area.
+
+Equivalence is proved from the RTL file list with the ``CPT_ASAP7`` define,
+with the synthesis hints, and with the macros compared at their pins. The
+proof allows any start state of the RTL that serves and does not look for
+glitches on clocks and resets that the netlist adds. Instead it requires that
+the netlist's clocks pass only buffers and clock gates and its clears come
+straight from an input or a reset synchronizer.
+
+The gate-level tests run the synthesized netlist of the whole block, in either
+layout mode, with the ASAP7 cell models
+(typical, RVT) and our own model of the macro (``dv/gate/fakeram_256x128.sv``),
+without the cells' timing checks, in four-state simulation. The top-level
+testbench runs unchanged against it, and ``dv/gate/tb_gate_reset.sv`` holds
+both resets for 16 cycles with the inputs idle and checks from the second
+reset cycle to 200 cycles after release that every control output is known.
+The control outputs are the valids and readies of every port, ``fence_done``,
+``pslverr`` and ``irq``. Payloads, including ``ring_out_start``, are qualified
+by their valid and may stay unknown. The macro model gives X on its read data
+after a write, so any logic that used it would show. ``make gate`` runs these
+two alone.
+
+What is not run
+---------------
+
+- No DRC deck beyond the router's own rules, because the PDK has no sign-off
+  deck for ASAP7, and no LVS.
+- Antenna, slew, capacitance and fan-out reports are written by the flow
+  (``drt_antennas.log``, ``6_finish.rpt``) but are not checked.
+- The gate-level tests run on the synthesized netlist with zero delays, not
+  on the routed netlist with back-annotated delays.
+
+Results
+-------
+
+The figures are given in the README with the make target that measured them.

@@ -63,6 +63,7 @@ module cpt_walk_step
   logic invalid;
   logic leaf;
   logic misaligned;
+  logic [LEVELS-1:0] low_set;
   logic pointer_bad;
   logic malformed;
   logic pte_good;
@@ -112,7 +113,15 @@ module cpt_walk_step
   assign invalid = !pte.v | (pte.perm.w & !pte.perm.r) | reserved_set;
   assign leaf = pte.perm.r | pte.perm.x;
   assign pointer_bad = (level == '0) | pte.perm.d | pte.perm.a | pte.perm.u;
-  assign misaligned = |(pte.ppn & level_mask(level));
+  // The level comes late through the walk select, so the PTE's low bits are
+  // reduced for every level first and the level only picks the result.
+  always_comb begin
+    for (int l = 0; l < LEVELS; l++) begin
+      low_set[l] = |(pte.ppn & level_mask(LEVEL_W'(l)));
+    end
+  end
+
+  assign misaligned = low_set[level];
   assign malformed = invalid | (leaf ? misaligned : pointer_bad);
 
   assign leaf_ppn = (pte.ppn & ~level_mask(level)) | (PPN_W'(level_page) & level_mask(level));

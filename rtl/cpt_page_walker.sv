@@ -197,9 +197,10 @@ module cpt_page_walker
   logic probe_s1_q;
   logic probe_g_q;
   logic [NUM_WALKS-1:0] probe_walk_q;
-  logic [CTX_W-1:0] probe_ctx_q;
+  logic [CTX_W-1:0] probe_s1_ctx_q;
+  logic [CTX_W-1:0] probe_g_ctx_q;
   walk_key_t probe_key;
-  logic [PN_W-1:0] probe_gpa;
+  logic [PN_W-1:0] probe_gpa_q;
   logic apply_valid_q;
   logic apply_s1_q;
   logic apply_g_q;
@@ -446,7 +447,7 @@ module cpt_page_walker
       .clk                   (clk),
       .rst_n                 (rst_n),
       .walker_wc_lookup_valid(s1_lookup_valid),
-      .walker_wc_lookup_ctx  (probe_ctx_q),
+      .walker_wc_lookup_ctx  (probe_s1_ctx_q),
       .walker_wc_lookup_page ({probe_key.xlate == XLATE_VSG, probe_key.page[PN_W-2:0]}),
       .wc_walker_hit         (s1_cache_hit),
       .wc_walker_hit_level   (s1_cache_hit_level),
@@ -470,8 +471,8 @@ module cpt_page_walker
       .clk                   (clk),
       .rst_n                 (rst_n),
       .walker_wc_lookup_valid(g_lookup_valid),
-      .walker_wc_lookup_ctx  (probe_ctx_q),
-      .walker_wc_lookup_page (probe_gpa),
+      .walker_wc_lookup_ctx  (probe_g_ctx_q),
+      .walker_wc_lookup_page (probe_gpa_q),
       .wc_walker_hit         (g_cache_hit),
       .wc_walker_hit_level   (g_cache_hit_level),
       .wc_walker_hit_data    (g_cache_hit_data),
@@ -502,11 +503,19 @@ module cpt_page_walker
   end
 
   always_ff @(posedge clk) begin
+    // Each cache has its own copy of the context index, which halves the load
+    // on the compare's first net
+    if (event_probe && step_probe_s1) begin
+      probe_s1_ctx_q <= event_ctx;
+    end
+    if (event_probe && step_probe_g) begin
+      probe_g_ctx_q <= event_ctx;
+      probe_gpa_q <= step_gpa;
+    end
     if (event_probe) begin
       probe_s1_q    <= step_probe_s1;
       probe_g_q     <= step_probe_g;
       probe_walk_q  <= event_onehot;
-      probe_ctx_q   <= event_ctx;
     end
     if (probe_valid_q) begin
       apply_s1_q   <= probe_s1_q;
@@ -515,15 +524,14 @@ module cpt_page_walker
     end
   end
 
-  // Compare keys, selected by the one-hot walk straight from flops
+  // Compare keys. The G-stage key is the GPA registered from the step, and the
+  // stage-1 key is selected by the one-hot walk straight from flops.
   always_comb begin
     probe_key = '0;
-    probe_gpa = '0;
     apply_key = '0;
     apply_pos = '0;
     for (int w = 0; w < NUM_WALKS; w++) begin
       probe_key = probe_key | (walk_key_q[w] & {$bits(walk_key_t){probe_walk_q[w]}});
-      probe_gpa = probe_gpa | (walk_pos_q[w].gpa & {PN_W{probe_walk_q[w]}});
       apply_key = apply_key | (walk_key_q[w] & {$bits(walk_key_t){apply_walk_q[w]}});
       apply_pos = apply_pos | (walk_pos_q[w] & {$bits(walk_pos_t){apply_walk_q[w]}});
     end

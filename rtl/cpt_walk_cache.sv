@@ -188,12 +188,15 @@ module cpt_walk_cache
       (ctx_evict_valid && (ctx_evict_idx == walker_wc_lookup_ctx));
 
   // Pick: the deepest level with a match, then the lowest index at that level.
-  // The level vectors depend on stored levels only, so they settle while the
-  // compares run.
+  // The lowest match of every level is found in parallel with the level
+  // compare, and each entry then checks its own level's terms. The level
+  // vectors depend on stored levels only, so they settle while the compares
+  // run.
   logic      [ LEVELS-1:0][ENTRIES-1:0] entry_at_level;
+  logic      [ LEVELS-1:0][ENTRIES-1:0] level_first;
   logic      [ LEVELS-1:0]              level_match;
   logic      [ LEVELS-1:0]              level_pick;
-  logic      [ENTRIES-1:0]              level_candidates;
+  logic      [ LEVELS-1:0]              deeper_match;
   logic      [ENTRIES-1:0]              lookup_select;
   logic                                 lookup_hit;
   hit_pick_t                            lookup_pick;
@@ -204,22 +207,27 @@ module cpt_walk_cache
         entry_at_level[level][i] = entry[i].level == LEVEL_W'(level);
       end
       level_match[level] = |(lookup_match & entry_at_level[level]);
+      level_first[level] = lowest_one(lookup_match & entry_at_level[level]);
     end
   end
 
   always_comb begin
-    level_pick = '0;
-    for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (level_match[level]) level_pick = LEVELS'(1) << level;
-    end
-    level_candidates = '0;
+    logic seen;
+    seen = 1'b0;
     for (int level = 0; level < LEVELS; level++) begin
-      level_candidates = level_candidates |
-          (lookup_match & entry_at_level[level] & {ENTRIES{level_pick[level]}});
+      deeper_match[level] = seen;
+      seen = seen | level_match[level];
     end
   end
 
-  assign lookup_select = lowest_one(level_candidates);
+  assign level_pick = level_match & ~deeper_match;
+
+  always_comb begin
+    lookup_select = '0;
+    for (int level = 0; level < LEVELS; level++) begin
+      lookup_select = lookup_select | (level_first[level] & {ENTRIES{!deeper_match[level]}});
+    end
+  end
 
   always_comb begin
     lookup_pick = '0;

@@ -312,18 +312,18 @@ against the target of 8.
 A fill takes a free entry, or the PLRU victim, without looking for a copy of
 the same step, which saves a second set of comparators. When copies exist, a
 lookup takes the deepest level and then the lowest index among the matches.
-The pick is a per-level match, a priority over the four levels and a
-lowest-one over the matches at the chosen level. A clear of the lookup's own
+The lowest match of every level is found in parallel, and the deepest level
+with a match then selects one of them. A clear of the lookup's own
 context in the compare cycle suppresses the hit, because every match has that
 context. Stage-1 entries have levels 1 to 3, so that cache keeps no page bits
 below bit 9, and a G leaf's page size is its entry's level.
 
 A walk probes a cache at its start and on each PTE return. The event writes
-the walk's new position and registers the probe, the caches compare in the
-next cycle from the walk's stored page and GPA, and the hit is applied in the
-cycle after that, so the compare starts from flops. The walk waits in its probe
-state for those two cycles, which adds at most five cycles to a nested attempt
-and no reads. A cached G leaf is fed back
+the walk's new position and registers the probe with the GPA to translate, the
+caches compare in the next cycle from that register and the walk's stored page,
+and the hit is applied in the cycle after that, so the compare starts from
+flops. The walk waits in its probe state for those two cycles, which adds at
+most five cycles to a nested attempt and no reads. A cached G leaf is fed back
 through the step datapath as if it had been read. Each cache uses the current
 context index of the walk's V, so a walk skips the caches while that context
 has no index yet, and the context table allocates the current contexts by

@@ -155,19 +155,19 @@ module cpt_walk_cache
     end
   end
 
-  // Clears by context
-  logic [ENTRIES-1:0] inv_hit;
-  logic [ENTRIES-1:0] evict_hit;
+  // Clears by context, first per context and then looked up by each entry
+  logic [NUM_CTX-1:0] clear_ctx;
   logic [ENTRIES-1:0] clear_hit;
 
   always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      clear_ctx[c] = (sd_wc_inv_valid && sd_wc_inv_ctx[c]) ||
+          (ctx_evict_valid && (ctx_evict_idx == CTX_W'(c)));
+    end
     for (int i = 0; i < ENTRIES; i++) begin
-      inv_hit[i]   = sd_wc_inv_valid && sd_wc_inv_ctx[entry[i].ctx];
-      evict_hit[i] = ctx_evict_valid && (entry[i].ctx == ctx_evict_idx);
+      clear_hit[i] = clear_ctx[entry[i].ctx];
     end
   end
-
-  assign clear_hit = inv_hit | evict_hit;
 
   // Lookup compare. Every match has the lookup's context, so a clear of that
   // context in this cycle removes all of them: it only gates the hit, which
@@ -184,8 +184,7 @@ module cpt_walk_cache
     end
   end
 
-  assign lookup_cleared = (sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_lookup_ctx]) ||
-      (ctx_evict_valid && (ctx_evict_idx == walker_wc_lookup_ctx));
+  assign lookup_cleared = clear_ctx[walker_wc_lookup_ctx];
 
   // Pick: the deepest level with a match, then the lowest index at that level.
   // The lowest match of every level is found in parallel with the level

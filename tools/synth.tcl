@@ -77,7 +77,7 @@ set_clock_gating
 set_thread_count 8
 
 read_sdc $sdc_file
-synthesize
+synthesize -effort high
 write_hints $out_dir/hints
 
 # Reports

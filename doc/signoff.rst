@@ -90,11 +90,12 @@ glitches on clocks and resets that the netlist adds. Instead it requires that
 the netlist's clocks pass only buffers and clock gates and its clears come
 straight from an input or a reset synchronizer.
 
-The gate-level tests run the synthesized netlist of the whole block, in either
-layout mode, with the ASAP7 cell models
-(typical, RVT) and our own model of the macro (``dv/gate/fakeram_256x128.sv``),
-without the cells' timing checks, in four-state simulation. The top-level
-testbench runs unchanged against it, and ``dv/gate/tb_gate_reset.sv`` holds
+The gate-level tests run the synthesized netlist of the whole block, in
+either layout mode, with the ASAP7 cell models (typical, RVT) and our own model
+of the macro (``dv/gate/fakeram_256x128.sv``), without the cells' timing
+checks, in four-state simulation. The top-level testbench runs against it
+unchanged but for its replays, which probe units inside the block and are left
+out of that build (``CPT_GATE_NETLIST``). ``dv/gate/tb_gate_reset.sv`` holds
 both resets for 16 cycles with the inputs idle and checks from the second
 reset cycle to 200 cycles after release that every control output is known.
 The control outputs are the valids and readies of every port, ``fence_done``,

@@ -95,6 +95,48 @@ int      cpt_model_variants(void);
 void     cpt_model_variant_apply(int variant);
 void     cpt_model_variant_restore(void);
 
+/* Permission checks of a leaf, shared by the walk and the range answer */
+int cpt_model_stage1_allowed(uint64_t pte, int access, int priv, int sum, int mxr);
+int cpt_model_gstage_allowed(uint64_t pte, int access, int mxr);
+
+/* Range tables. Roots are range_root_t values: enable in bit 50, node address bits 55:6 in
+   bits 49:0. The error codes are the ERROR register bits. */
+enum {
+    CPT_RANGE_ERROR_MALFORMED = 1,
+    CPT_RANGE_ERROR_AXI = 2,
+    CPT_RANGE_ERROR_DEPTH = 4
+};
+
+/* The search that a fill for va_page starts. Returns 1 when it fills an entry, with the
+   entry's span in lookup pages, offset, permissions, stage and the host addresses of the
+   leaves it came from. *error is the ERROR bit that the search sets, or 0. */
+int cpt_model_range_search(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64_t root_s,
+                           uint64_t root_vs, uint64_t root_g, uint64_t va_page, int virt,
+                           int *stage, uint64_t *first_page, uint64_t *last_page,
+                           uint64_t *offset, int *perm_s1, int *perm_g, uint64_t *leaf,
+                           uint64_t *g_leaf, int *error);
+
+/* Answer of a hit on the entry that the search for va_page fills. Returns 0 when there is no
+   such entry or when the hit goes to the walker (a failed G-stage check). */
+int cpt_model_range_translate(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64_t root_s,
+                              uint64_t root_vs, uint64_t root_g, uint64_t va_page, int access,
+                              int priv, int virt, int sum, int mxr, int vmxr, int *result,
+                              uint64_t *ppn, int *perm_s1, int *perm_g, int *stage,
+                              uint64_t *first_page, uint64_t *last_page, uint64_t *leaf,
+                              uint64_t *g_leaf);
+
+/* Host addresses of the nodes the last search read, in order */
+int      cpt_model_range_path_length(void);
+uint64_t cpt_model_range_path(int index);
+
+/* Range-table builder: descriptors in any order, then a tree whose deepest path has depth
+   nodes. Child and root addresses are host addresses plus address_delta. */
+void     cpt_model_range_begin(uint64_t seed);
+void     cpt_model_range_add(uint64_t first_page, uint64_t last_page, uint64_t attribute);
+uint64_t cpt_model_range_build(int depth, uint64_t address_delta);
+int      cpt_model_range_node_count(void);
+uint64_t cpt_model_range_node(int index, int *leaf, int *depth);
+
 /* A constant of the register header, by its name */
 uint32_t cpt_model_register(const char *name);
 

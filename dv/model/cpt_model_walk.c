@@ -185,7 +185,7 @@ static int ad_allowed(uint64_t pte, int access)
     return access != CPT_ACCESS_STORE || (pte & PTE_D);
 }
 
-static int stage1_allowed(uint64_t pte, int access, int priv, int sum, int mxr)
+int cpt_model_stage1_allowed(uint64_t pte, int access, int priv, int sum, int mxr)
 {
     if (priv == CPT_PRIV_U && !(pte & PTE_U))
         return 0;
@@ -194,7 +194,7 @@ static int stage1_allowed(uint64_t pte, int access, int priv, int sum, int mxr)
     return rwx_allowed(pte, access, mxr) && ad_allowed(pte, access);
 }
 
-static int gstage_allowed(uint64_t pte, int access, int mxr)
+int cpt_model_gstage_allowed(uint64_t pte, int access, int mxr)
 {
     return (pte & PTE_U) && rwx_allowed(pte, access, mxr) && ad_allowed(pte, access);
 }
@@ -313,7 +313,7 @@ void cpt_model_translate(
         *implicit_access = early.implicit_access;
         return;
     }
-    if (has_s1 && !stage1_allowed(s1_leaf.pte, access, priv, sum, virt ? (mxr || vmxr) : mxr)) {
+    if (has_s1 && !cpt_model_stage1_allowed(s1_leaf.pte, access, priv, sum, virt ? (mxr || vmxr) : mxr)) {
         *result = CPT_RESULT_PAGE_FAULT;
         return;
     }
@@ -322,7 +322,7 @@ void cpt_model_translate(
         *gpa_page = late.gpa_page;
         return;
     }
-    if (has_g && !gstage_allowed(g_leaf.pte, access, mxr)) {
+    if (has_g && !cpt_model_gstage_allowed(g_leaf.pte, access, mxr)) {
         *result = CPT_RESULT_GUEST_PAGE_FAULT;
         *gpa_page = gpa & GPA_PAGE_MASK;
         return;

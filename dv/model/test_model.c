@@ -603,6 +603,106 @@ static void test_commands(void)
     check_u64("history", "no variant left", (uint64_t)cpt_model_variants(), 0);
 }
 
+/* Range tables written by hand */
+static void range_node(uint64_t node, uint64_t w0, uint64_t w1, uint64_t w2, uint64_t w3,
+                       uint64_t w4, uint64_t w5, uint64_t w6, uint64_t w7)
+{
+    uint64_t word[8] = { w0, w1, w2, w3, w4, w5, w6, w7 };
+    int index;
+
+    for (index = 0; index < 8; index++)
+        cpt_model_mem_write(node + 8 * (uint64_t)index, word[index]);
+}
+
+static void expect_range(const char *name, uint64_t satp, uint64_t vsatp, uint64_t hgatp,
+                         uint64_t root_s, uint64_t root_vs, uint64_t root_g, uint64_t page,
+                         int virt, int filled, uint64_t first, uint64_t last, uint64_t offset,
+                         int error)
+{
+    int stage, perm_s1, perm_g, got_error;
+    uint64_t got_first, got_last, got_offset, leaf, g_leaf;
+    int got = cpt_model_range_search(satp, vsatp, hgatp, root_s, root_vs, root_g, page, virt,
+                                     &stage, &got_first, &got_last, &got_offset, &perm_s1,
+                                     &perm_g, &leaf, &g_leaf, &got_error);
+
+    check_u64(name, "filled", (uint64_t)got, (uint64_t)filled);
+    check_u64(name, "error", (uint64_t)got_error, (uint64_t)error);
+    if (filled) {
+        check_u64(name, "first", got_first, first);
+        check_u64(name, "last", got_last, last);
+        check_u64(name, "offset", got_offset, offset);
+    }
+}
+
+#define ROOT(address) ((1ULL << 50) | ((address) >> 6))
+#define SV48(asid, ppn) ((9ULL << 60) | ((uint64_t)(asid) << 44) | (ppn))
+
+static void test_range(void)
+{
+    uint64_t satp = SV48(1, 0x100);
+    uint64_t hgatp = (9ULL << 60) | (5ULL << 44) | 0x200;
+    uint64_t attribute = 0x1000ULL | (0x63ULL << 56);
+    int result, perm_s1, perm_g, stage;
+    uint64_t ppn, first, last, leaf, g_leaf;
+
+    cpt_model_reset();
+
+    /* Root with keys 0x100 and 0x200 over three leaves, the last with unsorted descriptors */
+    range_node(0x10000, 1 | (2 << 2), 0x100, 0x200, 0, 0x10040, 0x10080, 0x100c0, 0);
+    range_node(0x10040, 1 | 2 | (1 << 2), 0x10, 0x1f, attribute, 0, 0, 0, 0);
+    range_node(0x10080, 1 | 2 | (1 << 2), 0x100, 0x1ff, attribute, 0, 0, 0, 0);
+    range_node(0x100c0, 1 | 2 | (2 << 2), 0x300, 0x3ff, attribute, 0x200, 0x2ff, 0x2000 | (0x63ULL << 56), 0);
+    expect_range("range child 0", satp, 0, 0, ROOT(0x10000), 0, 0, 0x15, 0, 1, 0x10, 0x1f, 0x1000, 0);
+    expect_range("range child 1 at its key", satp, 0, 0, ROOT(0x10000), 0, 0, 0x100, 0, 1, 0x100, 0x1ff, 0x1000, 0);
+    expect_range("range second descriptor", satp, 0, 0, ROOT(0x10000), 0, 0, 0x250, 0, 1, 0x200, 0x2ff, 0x2000, 0);
+    expect_range("range hole", satp, 0, 0, ROOT(0x10000), 0, 0, 0x50, 0, 0, 0, 0, 0, 0);
+    expect_range("range root disabled", satp, 0, 0, 0x10000 >> 6, 0, 0, 0x15, 0, 0, 0, 0, 0, 0);
+
+    /* Hit answer: PPN = page + offset, 4 KiB, stage-1 check of D A U X W R */
+    check_u64("range answer", "returned", (uint64_t)cpt_model_range_translate(
+                  satp, 0, 0, ROOT(0x10000), 0, 0, 0x250, LOAD, PRIV_S, 0, 0, 0, 0, &result,
+                  &ppn, &perm_s1, &perm_g, &stage, &first, &last, &leaf, &g_leaf), 1);
+    check_u64("range answer", "ppn", ppn, 0x2250);
+    check_u64("range answer", "perm_s1", (uint64_t)perm_s1, 0x63);
+    check_u64("range answer", "leaf", leaf, 0x100c0);
+    cpt_model_range_translate(satp, 0, 0, ROOT(0x10000), 0, 0, 0x250, FETCH, PRIV_S, 0, 0, 0, 0,
+                              &result, &ppn, &perm_s1, &perm_g, &stage, &first, &last, &leaf,
+                              &g_leaf);
+    check_u64("range answer fetch", "result", (uint64_t)result, PF);
+
+    /* Malformed: a key reserved bit; an error beat ranks above it */
+    cpt_model_mem_write(0x10000 + 16, 0x200 | (1ULL << 40));
+    expect_range("range malformed", satp, 0, 0, ROOT(0x10000), 0, 0, 0x15, 0, 0, 0, 0, 0, CPT_RANGE_ERROR_MALFORMED);
+    cpt_model_mem_set_error(0x10000 + 56, 2);
+    expect_range("range error beat", satp, 0, 0, ROOT(0x10000), 0, 0, 0x15, 0, 0, 0, 0, 0, CPT_RANGE_ERROR_AXI);
+
+    /* Eight internal nodes in a row: the eighth is too deep */
+    cpt_model_reset();
+    {
+        uint64_t node;
+
+        for (node = 0; node < 8; node++)
+            range_node(0x20000 + 64 * node, 1 | (1 << 2), 0x1000, 0, 0, 0x20000 + 64 * (node + 1),
+                       0x20000 + 64 * (node + 1), 0, 0);
+        range_node(0x20000 + 64 * 8, 1 | 2 | (1 << 2), 0, 0xffff, attribute, 0, 0, 0, 0);
+        expect_range("range too deep", satp, 0, 0, ROOT(0x20000), 0, 0, 0x5, 0, 0, 0, 0, 0, CPT_RANGE_ERROR_DEPTH);
+        expect_range("range depth 8", satp, 0, 0, ROOT(0x20040), 0, 0, 0x5, 0, 1, 0, 0xffff, 0x1000, 0);
+    }
+
+    /* VS+G: the VS root at GPA 0x40000 lies in G range [0x40, 0x4f] moved by 0x100 pages; the
+       VS descriptor [0x1000, 0x10ff] +0x500 meets G range [0x1580, 0x15ff] +0x7000 */
+    cpt_model_reset();
+    range_node(0x30000, 1 | 2 | (2 << 2), 0x40, 0x4f, 0x100 | (0x6bULL << 56), 0x1580, 0x15ff,
+               0x7000 | (0x6bULL << 56), 0);
+    range_node(0x140000, 1 | 2 | (1 << 2), 0x1000, 0x10ff, 0x500 | (0x63ULL << 56), 0, 0, 0, 0);
+    expect_range("range vs+g intersection", 0, SV48(2, 0x300), hgatp, 0, ROOT(0x40000), ROOT(0x30000),
+                 0x1090, 1, 1, 0x1080, 0x10ff, 0x7500, 0);
+    expect_range("range vs+g outside the G range", 0, SV48(2, 0x300), hgatp, 0, ROOT(0x40000),
+                 ROOT(0x30000), 0x1010, 1, 0, 0, 0, 0, 0);
+    expect_range("range vs+g node outside every G range", 0, SV48(2, 0x300), hgatp, 0,
+                 ROOT(0x80000), ROOT(0x30000), 0x1090, 1, 0, 0, 0, 0, 0);
+}
+
 int main(void)
 {
     test_memory();
@@ -612,6 +712,7 @@ int main(void)
     test_g_only();
     test_nested();
     test_commands();
+    test_range();
 
     printf("%d checks, %d failures\n", checks, failures);
     return failures ? 1 : 0;

@@ -7,4 +7,5 @@ dv/ring16/tb_ring16.sv
 dv/model/cpt_model.c
 dv/model/cpt_model_walk.c
 dv/model/cpt_model_cmd.c
+dv/model/cpt_model_range.c
 dv/ring16/tb_ring16_regs.c

@@ -9,3 +9,4 @@ dv/tb/tb_top.sv
 dv/model/cpt_model.c
 dv/model/cpt_model_walk.c
 dv/model/cpt_model_cmd.c
+dv/model/cpt_model_range.c

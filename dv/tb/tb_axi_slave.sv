@@ -41,6 +41,7 @@ module tb_axi_slave
   longint unsigned owed_address[NUM_AXI_IDS];
   int              owed_beats[NUM_AXI_IDS];
   int              owed_beat[NUM_AXI_IDS];
+  bit              owed_failed[NUM_AXI_IDS];
   longint unsigned owed_due[NUM_AXI_IDS];
   longint unsigned owed_order[NUM_AXI_IDS];
   longint unsigned ar_count;
@@ -73,6 +74,7 @@ module tb_axi_slave
       owed_address[id] = 0;
       owed_beats[id] = 0;
       owed_beat[id] = 0;
+      owed_failed[id] = 0;
       owed_due[id] = 0;
       owed_order[id] = 0;
     end
@@ -148,7 +150,13 @@ module tb_axi_slave
         id = int'(rid);
         owed_beat[id]++;
         beats++;
-        if (owed_beat[id] == owed_beats[id]) owed[id] = 0;
+        if (rresp[1]) owed_failed[id] = 1;
+        if (owed_beat[id] == owed_beats[id]) begin
+          owed[id] = 0;
+
+          // A whole node without an error beat can fill a range entry from now on
+          if (owed_beats[id] == 8 && !owed_failed[id]) node_serves[owed_address[id]].push_back(cycle);
+        end
       end
 
       // AR held while stalled, except that a block reset withdraws it
@@ -170,6 +178,7 @@ module tb_axi_slave
         owed_address[id] = longint'(araddr);
         owed_beats[id] = int'(arlen) + 1;
         owed_beat[id] = 0;
+        owed_failed[id] = 0;
         owed_due[id] = cycle + rand_range(latency_min, latency_max);
         owed_order[id] = ar_count++;
         // Page walks read one PTE at a time; range-table nodes come as bursts

@@ -292,6 +292,7 @@ module tb_command_agent
     retire_queue.delete();
     cpt_model_retire_all();
     commands_applied = commands_issued;
+    range_reset_cycle = cycle;
   endfunction
 
   // Fence port
@@ -442,6 +443,10 @@ module tb_command_agent
       index = retire_queue.pop_front();
       void'(cpt_model_retire(cmd_header(commands[index].cmd), longint'(commands[index].cmd.first_page),
                              longint'(commands[index].cmd.last_page), commands[index].serial));
+      done_commands.push_back('{cmd_header(commands[index].cmd),
+                                longint'(commands[index].cmd.first_page),
+                                longint'(commands[index].cmd.last_page),
+                                commands[index].issue_cycle});
       commands_applied++;
     end
   end

@@ -141,7 +141,7 @@ module tb_l1_port
   function automatic void check_response(input int tag);
     int latency;
     latency = int'(valid_cycle[tag] - accept_cycle[tag]);
-    if (!response_allowed(accept_context[tag], sent[tag], resp, expected[tag])) begin
+    if (!response_allowed(accept_context[tag], sent[tag], resp, expected[tag], accept_cycle[tag])) begin
       fail($sformatf("%s response mismatch for %s accepted in cycle %0d\n  expected %s\n  seen     %s",
                      NAME, req_text(sent[tag]), accept_cycle[tag], resp_text(expected[tag]),
                      resp_text(resp)));
@@ -186,6 +186,7 @@ module tb_l1_port
         sent[tag] = req;
         expected[tag] = model_expect(context_prev, req, walk_reads[tag]);
         accept_context[tag] = context_prev;
+        range_errors_possible |= range_error_of(context_prev, req);
         applied_at_accept[tag] = commands_applied;
         model_reads += walk_reads[tag];
         label[tag] = presenting_label;

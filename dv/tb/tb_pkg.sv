@@ -103,6 +103,64 @@ package tb_pkg;
   import "DPI-C" function void cpt_model_variant_restore();
   import "DPI-C" function int unsigned cpt_model_register(input string name);
 
+  // Range tables
+  import "DPI-C" function int cpt_model_range_search(
+      input longint unsigned satp,
+      input longint unsigned vsatp,
+      input longint unsigned hgatp,
+      input longint unsigned root_s,
+      input longint unsigned root_vs,
+      input longint unsigned root_g,
+      input longint unsigned va_page,
+      input int virt,
+      output int stage,
+      output longint unsigned first_page,
+      output longint unsigned last_page,
+      output longint unsigned offset,
+      output int perm_s1,
+      output int perm_g,
+      output longint unsigned leaf,
+      output longint unsigned g_leaf,
+      output int error);
+  import "DPI-C" function int cpt_model_range_translate(
+      input longint unsigned satp,
+      input longint unsigned vsatp,
+      input longint unsigned hgatp,
+      input longint unsigned root_s,
+      input longint unsigned root_vs,
+      input longint unsigned root_g,
+      input longint unsigned va_page,
+      input int access,
+      input int priv,
+      input int virt,
+      input int sum,
+      input int mxr,
+      input int vmxr,
+      output int result,
+      output longint unsigned ppn,
+      output int perm_s1,
+      output int perm_g,
+      output int stage,
+      output longint unsigned first_page,
+      output longint unsigned last_page,
+      output longint unsigned leaf,
+      output longint unsigned g_leaf);
+  import "DPI-C" function int cpt_model_range_path_length();
+  import "DPI-C" function longint unsigned cpt_model_range_path(input int index);
+  import "DPI-C" function void cpt_model_range_begin(input longint unsigned seed);
+  import "DPI-C" function void cpt_model_range_add(
+      input longint unsigned first_page,
+      input longint unsigned last_page,
+      input longint unsigned attribute);
+  import "DPI-C" function longint unsigned cpt_model_range_build(
+      input int depth,
+      input longint unsigned address_delta);
+  import "DPI-C" function int cpt_model_range_node_count();
+  import "DPI-C" function longint unsigned cpt_model_range_node(
+      input int index,
+      output int leaf,
+      output int depth);
+
   function automatic cmd_t cmd_from_words(longint unsigned header, longint unsigned first_page,
                                           longint unsigned last_page);
     cmd_t cmd;
@@ -127,6 +185,23 @@ package tb_pkg;
   longint unsigned command_allowance = 0;
   int unsigned     stale_responses = 0;
 
+  // Range entries. A range hit is allowed only from an entry that a search could have filled:
+  // its leaf nodes were read after the last completed command that covers the entry was
+  // issued (and after the last reset), and before the request was accepted.
+  typedef struct {
+    longint unsigned header;
+    longint unsigned first_page;
+    longint unsigned last_page;
+    longint unsigned issue_cycle;
+  } done_command_t;
+
+  longint unsigned node_serves[longint unsigned][$];
+  done_command_t   done_commands[$];
+  longint unsigned range_reset_cycle = 0;
+  int unsigned     range_responses = 0;
+  int unsigned     range_responses_by_stage[4] = '{0, 0, 0, 0};
+  int unsigned     range_errors_possible = 0;
+
   // Labels group requests for latency and rate figures
   localparam int NUM_LABELS = 16;
   localparam int LABEL_NONE = 0;
@@ -140,6 +215,9 @@ package tb_pkg;
   localparam int LABEL_STREAM_2M = 9;
   localparam int LABEL_STREAM_1G = 10;
   localparam int LABEL_STREAM_MIXED = 11;
+  localparam int LABEL_HIT_RANGE = 12;
+  localparam int LABEL_STREAM_RANGE = 13;
+  localparam int LABEL_STREAM_RANGE_MIXED = 14;
 
   // PTE bits
   localparam longint unsigned PTE_VALID = 64'h001;
@@ -247,25 +325,136 @@ package tb_pkg;
     return expected;
   endfunction
 
+  function automatic bit served_between(longint unsigned address, longint unsigned first_cycle,
+                                        longint unsigned end_cycle);
+    if (!node_serves.exists(address)) return 0;
+    for (int i = 0; i < node_serves[address].size(); i++) begin
+      if (node_serves[address][i] >= first_cycle && node_serves[address][i] < end_cycle) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit range_entry_present(input context_t context_value, input int stage,
+                                             input longint unsigned first_page,
+                                             input longint unsigned last_page,
+                                             input longint unsigned leaf,
+                                             input longint unsigned g_leaf,
+                                             input longint unsigned accept_cycle);
+    longint unsigned horizon;
+    int asid;
+    int vmid;
+    horizon = range_reset_cycle;
+    asid = stage == STAGE_S ? int'(context_value.satp.asid) :
+           stage == STAGE_G ? 0 : int'(context_value.vsatp.asid);
+    vmid = stage == STAGE_S ? 0 : int'(context_value.hgatp.vmid);
+    foreach (done_commands[i]) begin
+      if (done_commands[i].issue_cycle > horizon &&
+          cpt_model_command_covers(done_commands[i].header, done_commands[i].first_page,
+                                   done_commands[i].last_page, stage, asid, vmid, 0, first_page,
+                                   last_page) != 0) begin
+        horizon = done_commands[i].issue_cycle;
+      end
+    end
+    if (stage != STAGE_G && !served_between(leaf, horizon, accept_cycle)) return 0;
+    if ((stage == STAGE_G || stage == STAGE_VSG) && !served_between(g_leaf, horizon, accept_cycle)) begin
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Answer of a range hit for the request, from the range tables as memory holds them now
+  function automatic bit range_expect(input context_t context_value, input l1_req_t req,
+                                      input longint unsigned accept_cycle,
+                                      output l1_resp_t expected, output int stage);
+    int result;
+    longint unsigned ppn;
+    int perm_s1;
+    int perm_g;
+    longint unsigned first_page;
+    longint unsigned last_page;
+    longint unsigned leaf;
+    longint unsigned g_leaf;
+    expected = '0;
+    if (cpt_model_range_translate(longint'(context_value.satp), longint'(context_value.vsatp),
+                                  longint'(context_value.hgatp),
+                                  longint'(context_value.range_root_s),
+                                  longint'(context_value.range_root_vs),
+                                  longint'(context_value.range_root_g), longint'(req.va_page),
+                                  int'(req.access), int'(req.priv), int'(req.virt), int'(req.sum),
+                                  int'(req.mxr), int'(req.vmxr), result, ppn, perm_s1, perm_g,
+                                  stage, first_page, last_page, leaf, g_leaf) == 0) begin
+      return 0;
+    end
+    if (!range_entry_present(context_value, stage, first_page, last_page, leaf, g_leaf,
+                             accept_cycle)) begin
+      return 0;
+    end
+    expected.tag = req.tag;
+    expected.result = result_e'(result[1:0]);
+    expected.ppn = ppn[PPN_W-1:0];
+    expected.size = SIZE_4K;
+    expected.perm_s1 = pte_perm_t'(perm_s1[6:0]);
+    expected.perm_g = pte_perm_t'(perm_g[6:0]);
+    return 1;
+  endfunction
+
+  // ERROR bit that the search for a request's page would set
+  function automatic int range_error_of(input context_t context_value, input l1_req_t req);
+    int stage;
+    longint unsigned first_page;
+    longint unsigned last_page;
+    longint unsigned offset;
+    int perm_s1;
+    int perm_g;
+    longint unsigned leaf;
+    longint unsigned g_leaf;
+    int error;
+    void'(cpt_model_range_search(longint'(context_value.satp), longint'(context_value.vsatp),
+                                 longint'(context_value.hgatp),
+                                 longint'(context_value.range_root_s),
+                                 longint'(context_value.range_root_vs),
+                                 longint'(context_value.range_root_g), longint'(req.va_page),
+                                 int'(req.virt), stage, first_page, last_page, offset, perm_s1,
+                                 perm_g, leaf, g_leaf, error));
+    return error;
+  endfunction
+
   // Ordering rule: a response may carry the translation of memory as it is now, or of memory
   // as it was before a PTE change whose covering command has not completed at this node.
   // The model keeps each changed PTE's old value until such a command completes (the L1
   // invalidate carrying it is acknowledged by both L1s), and then only the new value is
   // accepted.
+  // A range hit may answer in place of the page tables where a range entry can be present.
   function automatic bit response_allowed(input context_t context_value, input l1_req_t req,
-                                          input l1_resp_t resp, output l1_resp_t expected);
+                                          input l1_resp_t resp, output l1_resp_t expected,
+                                          input longint unsigned accept_cycle = 0);
     int reads;
     int variants;
     l1_resp_t old_expected;
+    l1_resp_t range_answer;
+    int stage;
     expected = model_expect(context_value, req, reads);
     if (resp === expected) return 1;
+    if (range_expect(context_value, req, accept_cycle, range_answer, stage) &&
+        resp === range_answer) begin
+      range_responses++;
+      range_responses_by_stage[stage]++;
+      return 1;
+    end
     variants = cpt_model_variants();
     for (int variant = 0; variant < variants; variant++) begin
+      bit range_match;
       cpt_model_variant_apply(variant);
       old_expected = model_expect(context_value, req, reads);
+      range_match = range_expect(context_value, req, accept_cycle, range_answer, stage) &&
+                    resp === range_answer;
       cpt_model_variant_restore();
-      if (resp === old_expected) begin
-        expected = old_expected;
+      if (resp === old_expected || range_match) begin
+        expected = range_match ? range_answer : old_expected;
+        if (range_match) begin
+          range_responses++;
+          range_responses_by_stage[stage]++;
+        end
         stale_responses++;
         return 1;
       end

@@ -1283,9 +1283,9 @@ module tb_top;
   endtask
 
   // Average walker reads per nested walk for random accesses over a 1 GiB guest region. The
-  // range walker is not built, so the range roots stay disabled. Requests go one at a time,
-  // so every AXI read belongs to the request in flight, and a request that read anything
-  // counts as one walk.
+  // range roots stay disabled, so that no range search adds reads or answers a request.
+  // Requests go one at a time, so every AXI read belongs to the request in flight, and a
+  // request that read anything counts as one walk.
   localparam longint unsigned REGION_PAGES = 64'h1 << 18;
   localparam longint unsigned GUEST_REGION_BASE = 64'h1 << 20;
 
@@ -1785,7 +1785,7 @@ module tb_top;
   endtask
 
   // Back-to-back hits on both ports with no backpressure
-  real stream_rate[4];
+  real stream_rate[8];
 
   task automatic run_stream(int label, longint unsigned vpns[$], int count);
     longint unsigned accepted[$];
@@ -2484,6 +2484,1084 @@ module tb_top;
   `include "tb_replay.svh"
 `endif
 
+  // Range translation at the top level. Every region is mapped by the page tables, and a
+  // described region also by a range descriptor with the same frames and permissions. Most
+  // leaves are 2 MiB or 1 GiB, so a range hit, which reports 4 KiB, can be told from a page hit.
+
+  // VS range nodes of the VS+G guest sit in a guest window that the G stage maps onto the table
+  // region, so that node addresses really are translated
+  localparam longint unsigned RANGE_WINDOW_GPA = 64'h0000_0040_0000_0000;
+  localparam longint unsigned TABLE_MOVED_BASE = 64'h0000_0090_0000_0000;
+  localparam longint unsigned VSG_GPA_START = 64'h100_0000;
+  localparam longint unsigned G_GPA_START = 64'h10_0000;
+  localparam int unsigned RANGE_ERROR_MASK = 7;
+
+  typedef struct {
+    longint unsigned first;
+    longint unsigned pages;
+    longint unsigned target;
+    int              level;
+    longint unsigned flags;
+    bit              described;
+    bit              fixed;
+    longint unsigned attribute_address;
+  } range_region_t;
+
+  range_region_t   s_regions[$];
+  range_region_t   vs_regions[$];
+  range_region_t   g_regions[$];
+  range_region_t   vsg_regions[$];
+  longint unsigned s_table;
+  longint unsigned vs_table;
+  longint unsigned vsg_table;
+  longint unsigned g_table;
+  longint unsigned vsg_range_nodes[$];
+  context_t        ctx_range_vs;
+  context_t        ctx_range_g;
+  context_t        ctx_range_vsg;
+
+  function automatic longint unsigned range_attribute(longint unsigned first,
+                                                      longint unsigned target,
+                                                      longint unsigned flags);
+    return ((target - first) & PPN_MASK) | ((flags & 64'hfe) << 55);
+  endfunction
+
+  function automatic range_root_t range_root_of(longint unsigned address);
+    range_root_t root;
+    root.enable = 1;
+    root.node = address[PA_W-1:6];
+    return root;
+  endfunction
+
+  function automatic range_region_t make_region(longint unsigned first, longint unsigned pages,
+                                                longint unsigned target, int level,
+                                                longint unsigned flags);
+    range_region_t region;
+    region.first = first;
+    region.pages = pages;
+    region.target = target;
+    region.level = level;
+    region.flags = flags;
+    region.described = 1;
+    region.fixed = 0;
+    region.attribute_address = 0;
+    return region;
+  endfunction
+
+  function automatic longint unsigned region_size(range_region_t region);
+    return 64'h1 << (9 * region.level);
+  endfunction
+
+  function automatic void map_region(longint unsigned root, bit g_stage, range_region_t region);
+    for (longint unsigned page = 0; page < region.pages; page += region_size(region)) begin
+      if (cpt_model_set_pte(root, int'(g_stage), (region.first + page) << 12, region.level,
+                            leaf_pte(region.target + page, region.flags)) != 0) begin
+        fail($sformatf("table builder refused the leaf of page %h", region.first + page));
+      end
+    end
+  endfunction
+
+  // Regions from a start page: 1 to 6 4 KiB pages, 1 to 3 2 MiB pages or one 1 GiB page each,
+  // most of them described, with unmapped gaps between
+  function automatic void plan_regions(ref range_region_t regions[$], input longint unsigned start,
+                                       input int count, input bit g_stage, input int max_level);
+    longint unsigned cursor = start;
+    for (int i = 0; i < count; i++) begin
+      range_region_t region;
+      longint unsigned size;
+      int pick = rand_range(0, 9);
+      region.level = pick < 3 ? 0 : (pick < 8 ? 1 : 2);
+      if (i < 2 && region.level == 0) region.level = 1;
+      if (region.level > max_level) region.level = max_level;
+      size = 64'h1 << (9 * region.level);
+      cursor = (cursor + size - 1) & ~(size - 1);
+      region.first = cursor;
+      region.pages = region.level == 0 ? rand_range(1, 6) :
+                     region.level == 1 ? size * rand_range(1, 3) : size;
+      region.target = random_ppn(region.level) & ~(64'h1 << (PPN_W - 1));
+      region.flags = g_stage ? g_leaf_flags() : random_flags() & ~PTE_GLOBAL;
+      region.described = i < 2 || chance(85);
+      region.fixed = 0;
+      region.attribute_address = 0;
+      regions.push_back(region);
+      cursor += region.pages + size * rand_range(0, 2);
+    end
+  endfunction
+
+  // Nodes of the tree just built, and the attribute word of every described region
+  function automatic void find_descriptors(ref range_region_t regions[$],
+                                           ref longint unsigned nodes[$]);
+    int leaf;
+    int depth;
+    nodes.delete();
+    for (int i = 0; i < cpt_model_range_node_count(); i++) begin
+      nodes.push_back(cpt_model_range_node(i, leaf, depth));
+    end
+    foreach (regions[r]) begin
+      if (!regions[r].described) continue;
+      for (int i = 0; i < cpt_model_range_node_count(); i++) begin
+        longint unsigned node = cpt_model_range_node(i, leaf, depth);
+        if (leaf == 0) continue;
+        for (int d = 0; d < 2; d++) begin
+          if (cpt_model_mem_read(node + 8 + 24 * d) == regions[r].first) begin
+            regions[r].attribute_address = node + 24 + 24 * d;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic longint unsigned build_range_tree(ref range_region_t regions[$],
+                                                       ref longint unsigned nodes[$],
+                                                       input int depth,
+                                                       input longint unsigned delta = 0);
+    longint unsigned root;
+    int described = 0;
+    cpt_model_range_begin(rng_next());
+    foreach (regions[i]) begin
+      if (!regions[i].described) continue;
+      cpt_model_range_add(regions[i].first, regions[i].first + regions[i].pages - 1,
+                          range_attribute(regions[i].first, regions[i].target, regions[i].flags));
+      described++;
+    end
+    root = cpt_model_range_build(depth, delta);
+    if (described == 0 || root == '1) fail($sformatf("range tree of %0d descriptors not built",
+                                                     described));
+    find_descriptors(regions, nodes);
+    return root;
+  endfunction
+
+  // Unused words of a node are ignored, so fill some with noise
+  function automatic void scribble_unused(longint unsigned node);
+    longint unsigned header = cpt_model_mem_read(node);
+    int count = int'((header >> 2) & 3);
+    if ((header & 2) != 0) begin
+      for (int word = 1 + 3 * count; word < 8; word++) cpt_model_mem_write(node + 8 * word, rng_next());
+    end else begin
+      for (int word = 1 + count; word < 4; word++) cpt_model_mem_write(node + 8 * word, rng_next());
+      for (int word = 5 + count; word < 8; word++) cpt_model_mem_write(node + 8 * word, rng_next());
+    end
+  endfunction
+
+  // One planted fault that ends every search reaching the node
+  function automatic void corrupt_range_node(longint unsigned node);
+    longint unsigned header = cpt_model_mem_read(node);
+    bit leaf = (header & 2) != 0;
+    int count = int'((header >> 2) & 3);
+    longint unsigned word1 = cpt_model_mem_read(node + 8);
+    case (rand_range(0, 7))
+      0: cpt_model_mem_write(node, header & ~64'h1);
+      1: cpt_model_mem_write(node, header | (64'h1 << rand_range(4, 63)));
+      2: cpt_model_mem_write(node, header & ~64'hc);
+      3: begin
+        if (leaf) cpt_model_mem_write(node, header | 64'hc);
+        else if (count >= 2) cpt_model_mem_write(node + 16, word1);
+        else cpt_model_mem_write(node + 32, cpt_model_mem_read(node + 32) | (64'h1 << rand_range(0, 5)));
+      end
+      4: cpt_model_mem_write(node + 8, word1 | (64'h1 << rand_range(38, 63)));
+      5: begin
+        if (leaf && word1 != 0) cpt_model_mem_write(node + 16, word1 - 1);
+        else cpt_model_mem_write(node + 8, word1 | (64'h1 << 63));
+      end
+      6: begin
+        if (leaf) begin
+          cpt_model_mem_write(node + 24, cpt_model_mem_read(node + 24) |
+                                         (64'h1 << (chance(25) ? 63 : rand_range(44, 55))));
+        end else begin
+          cpt_model_mem_write(node + 32, cpt_model_mem_read(node + 32) | (64'h1 << rand_range(56, 63)));
+        end
+      end
+      default: cpt_model_mem_set_error(node + 8 * rand_range(0, 7),
+                                       chance(50) ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_DECERR));
+    endcase
+  endfunction
+
+  function automatic void plant_faults(ref longint unsigned nodes[$], input int percent);
+    foreach (nodes[i]) begin
+      if (chance(50)) scribble_unused(nodes[i]);
+    end
+    if (nodes.size() > 1 && chance(percent)) corrupt_range_node(nodes[rand_range(1, nodes.size() - 1)]);
+    if (chance(percent / 5)) corrupt_range_node(nodes[rand_range(0, nodes.size() - 1)]);
+  endfunction
+
+  // Depth of a random tree: one node up to one level past the limit
+  function automatic int random_depth(ref range_region_t regions[$], input int limit);
+    int depth = rand_range(1, limit);
+    int described = 0;
+    foreach (regions[i]) described += int'(regions[i].described);
+    if (depth > described) depth = described;
+
+    // A leaf holds two descriptors and an internal node four children
+    if (described > 8 && depth < 3) depth = 3;
+    else if (described > 2 && depth < 2) depth = 2;
+    return depth;
+  endfunction
+
+  // The four spaces: S, VS alone (hgatp bare), G alone, and VS+G over the same G stage
+  function automatic void range_world(int fault_percent);
+    longint unsigned nodes[$];
+    longint unsigned root;
+    longint unsigned gpa_cursor;
+    context_t base;
+    range_region_t window;
+
+    s_regions.delete();
+    vs_regions.delete();
+    g_regions.delete();
+    vsg_regions.delete();
+
+    // S
+    s_table = new_table();
+    plan_regions(s_regions, 64'd20 << 27, rand_range(8, 14), 0, 2);
+    foreach (s_regions[i]) map_region(s_table, 0, s_regions[i]);
+    base = s_context(16'h51, s_table);
+    root = build_range_tree(s_regions, nodes, random_depth(s_regions, 9));
+    plant_faults(nodes, fault_percent);
+    base.range_root_s = range_root_of(root);
+
+    // VS alone
+    vs_table = new_table();
+    plan_regions(vs_regions, 64'd30 << 27, rand_range(6, 12), 0, 2);
+    foreach (vs_regions[i]) map_region(vs_table, 0, vs_regions[i]);
+    ctx_range_vs = base;
+    ctx_range_vs.vsatp = make_satp(MODE_SV48, 16'h52, vs_table);
+    ctx_range_vs.hgatp.vmid = 14'h11;
+    root = build_range_tree(vs_regions, nodes, random_depth(vs_regions, 9));
+    plant_faults(nodes, fault_percent);
+    ctx_range_vs.range_root_vs = range_root_of(root);
+
+    // G alone, with the table region mapped one to one and again at the window
+    g_table = cpt_model_alloc_table(4);
+    if (g_table == '1) fail("table region exhausted");
+    if (cpt_model_set_pte(g_table, 1, TABLE_BASE, 2, leaf_pte(TABLE_BASE >> 12, G_FLAGS_ALL)) != 0) begin
+      fail("G-stage table refused the table region");
+    end
+    window.first = RANGE_WINDOW_GPA >> 12;
+    window.pages = 64'h1 << 18;
+    window.target = TABLE_BASE >> 12;
+    window.level = 2;
+    window.flags = G_FLAGS_ALL;
+    window.described = 1;
+    window.fixed = 1;
+    window.attribute_address = 0;
+    g_regions.push_back(window);
+    plan_regions(g_regions, G_GPA_START, rand_range(6, 10), 1, 1);
+
+    // VS+G: VS regions over guest frames, which the G stage maps in one or two pieces
+    vsg_table = new_table();
+    plan_regions(vsg_regions, 64'd40 << 27, rand_range(6, 12), 0, 2);
+    gpa_cursor = VSG_GPA_START;
+    foreach (vsg_regions[i]) begin
+      longint unsigned size = region_size(vsg_regions[i]);
+      int g_level = vsg_regions[i].level > 1 ? 2 : vsg_regions[i].level;
+      longint unsigned g_size = 64'h1 << (9 * g_level);
+      longint unsigned split;
+      gpa_cursor = (gpa_cursor + size - 1) & ~(size - 1);
+      vsg_regions[i].target = gpa_cursor;
+      gpa_cursor += vsg_regions[i].pages + size;
+      split = vsg_regions[i].pages;
+      if (vsg_regions[i].pages >= 2 * g_size && chance(70)) begin
+        split = g_size * rand_range(1, int'(vsg_regions[i].pages / g_size) - 1);
+      end
+      for (longint unsigned start = 0; start < vsg_regions[i].pages; start += split) begin
+        range_region_t piece;
+        piece.first = vsg_regions[i].target + start;
+        piece.pages = start + split > vsg_regions[i].pages ? vsg_regions[i].pages - start : split;
+        piece.level = g_level;
+        piece.target = random_ppn(g_level) & ~(64'h1 << (PPN_W - 1));
+        piece.flags = g_leaf_flags();
+        piece.described = chance(85);
+        piece.fixed = 0;
+        piece.attribute_address = 0;
+        g_regions.push_back(piece);
+      end
+      map_region(vsg_table, 0, vsg_regions[i]);
+    end
+    foreach (g_regions[i]) map_region(g_table, 1, g_regions[i]);
+
+    ctx_range_g = base;
+    ctx_range_g.hgatp.mode = MODE_SV48;
+    ctx_range_g.hgatp.vmid = 14'h12;
+    ctx_range_g.hgatp.ppn = g_table[PPN_W-1:0];
+    root = build_range_tree(g_regions, nodes, random_depth(g_regions, 8));
+    plant_faults(nodes, fault_percent / 4);
+    ctx_range_g.range_root_g = range_root_of(root);
+
+    ctx_range_vsg = ctx_range_g;
+    ctx_range_vsg.vsatp = make_satp(MODE_SV48, 16'h53, vsg_table);
+    root = build_range_tree(vsg_regions, vsg_range_nodes, random_depth(vsg_regions, 9),
+                            RANGE_WINDOW_GPA - TABLE_BASE);
+    plant_faults(vsg_range_nodes, fault_percent);
+    ctx_range_vsg.range_root_vs = range_root_of(root);
+  endfunction
+
+  // Half of the picks go to described regions of large leaves, where range hits show
+  function automatic range_region_t pick_region(ref range_region_t regions[$]);
+    int hot[$];
+    foreach (regions[i]) if (regions[i].described && regions[i].level > 0) hot.push_back(i);
+    if (hot.size() > 0 && chance(50)) return regions[hot[rand_range(0, hot.size() - 1)]];
+    return regions[rand_range(0, regions.size() - 1)];
+  endfunction
+
+  // A request of the current context's V=1 regime, or of S
+  function automatic l1_req_t range_request();
+    bit virt = chance(60);
+    bit g_only = 0;
+    bit allowed = chance(65);
+    range_region_t region;
+    longint unsigned page;
+    access_e access;
+    priv_e priv;
+    if (!virt) region = pick_region(s_regions);
+    else if (ctx.hgatp.mode != MODE_SV48) region = pick_region(vs_regions);
+    else if (ctx.vsatp.mode != MODE_SV48) begin
+      region = pick_region(g_regions);
+      g_only = 1;
+    end else region = pick_region(vsg_regions);
+    case (rand_range(0, 19))
+      0: page = region.first - 1;
+      1: page = region.first + region.pages;
+      2: page = g_only ? rng_next() & ((64'h1 << PN_W) - 1) : canonical(rng_next());
+      default: page = region.first + (rng_next() % region.pages);
+    endcase
+    if (!g_only) page = canonical(page);
+    if (allowed) begin
+      if ((region.flags & PTE_EXEC) != 0 && chance(30)) access = ACCESS_FETCH;
+      else if ((region.flags & PTE_WRITE) != 0 && chance(50)) access = ACCESS_STORE;
+      else access = ACCESS_LOAD;
+      priv = !g_only && (region.flags & PTE_USER) != 0 ? PRIV_U : PRIV_S;
+    end else begin
+      access = access_e'(rand_range(0, 2));
+      priv = priv_e'(rand_range(0, 1));
+    end
+    return make_req(page, access, priv, virt, allowed ? chance(80) : chance(50), chance(20),
+                    chance(30));
+  endfunction
+
+  // A command over the whole of a region of the given space
+  task automatic cover_region(int space, range_region_t region, bit wait_done);
+    int unsigned seq;
+    longint unsigned base = region.first << 12;
+    longint unsigned length = region.pages << 12;
+    case (space)
+      0: begin
+        case (rand_range(0, 3))
+          0: u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 16'h51, 0, wait_done);
+          1: u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 0, 1, wait_done);
+          default: begin
+            u_cmd.push_command(OP_INV_RANGE, 0, 16'h51, 0, 0, 0, base, length, seq);
+            if (wait_done) u_cmd.wait_complete(seq);
+          end
+        endcase
+      end
+      1, 3: begin
+        int unsigned asid = space == 1 ? 16'h52 : 16'h53;
+        int unsigned vmid = space == 1 ? 14'h11 : 14'h12;
+        case (rand_range(0, 3))
+          0: u_cmd.push_command(OP_INV_ASID, 1, asid, 0, vmid, 0, 0, 0, seq);
+          1: u_cmd.push_command(OP_INV_VMID, 0, 0, 0, vmid, 0, 0, 0, seq);
+          default: u_cmd.push_command(OP_INV_RANGE, 1, asid, chance(20), vmid, 0, base, length, seq);
+        endcase
+        if (wait_done) u_cmd.wait_complete(seq);
+      end
+      default: begin
+        case (rand_range(0, 3))
+          0: u_cmd.fence(FENCE_HFENCE_GVMA, 0, 1, 14'h12, 0, wait_done);
+          1: u_cmd.fence(FENCE_HFENCE_GVMA, 0, 1, 0, 1, wait_done);
+          default: begin
+            u_cmd.push_command(OP_INV_GPA, 0, 0, 0, 14'h12, chance(20), base, length, seq);
+            if (wait_done) u_cmd.wait_complete(seq);
+          end
+        endcase
+      end
+    endcase
+  endtask
+
+  // Move a region to new frames, or change its permissions, in the page tables and in its
+  // descriptor together, then cover it. Spaces: 0 S, 1 VS, 2 G, 3 VS+G (VS side).
+  task automatic move_region(int space);
+    range_region_t region;
+    int index;
+    int stage;
+    int asid;
+    int vmid;
+    bit g_stage;
+    longint unsigned root;
+    longint unsigned target;
+    longint unsigned flags;
+    case (space)
+      0: begin
+        index = rand_range(0, s_regions.size() - 1);
+        region = s_regions[index];
+        stage = STAGE_S;
+        asid = 16'h51;
+        vmid = 0;
+        root = s_table;
+      end
+      1: begin
+        index = rand_range(0, vs_regions.size() - 1);
+        region = vs_regions[index];
+        stage = STAGE_VS;
+        asid = 16'h52;
+        vmid = 14'h11;
+        root = vs_table;
+      end
+      2: begin
+        index = rand_range(0, g_regions.size() - 1);
+        region = g_regions[index];
+        stage = STAGE_G;
+        asid = 0;
+        vmid = 14'h12;
+        root = g_table;
+      end
+      default: begin
+        index = rand_range(0, vsg_regions.size() - 1);
+        region = vsg_regions[index];
+        stage = STAGE_VS;
+        asid = 16'h53;
+        vmid = 14'h12;
+        root = vsg_table;
+      end
+    endcase
+    if (region.fixed) return;
+    g_stage = space == 2;
+    target = region.target;
+    flags = region.flags;
+    if (space != 3 && chance(60)) target = random_ppn(region.level) & ~(64'h1 << (PPN_W - 1));
+    else flags = g_stage ? g_leaf_flags() : random_flags() & ~PTE_GLOBAL;
+
+    for (longint unsigned page = 0; page < region.pages; page += region_size(region)) begin
+      longint unsigned address;
+      address = cpt_model_pte_address(root, int'(g_stage), (region.first + page) << 12,
+                                      region.level);
+      if (address == '1) fail($sformatf("no leaf for page %h", region.first + page));
+      change_pte(address, leaf_pte(target + page, flags), stage, asid, vmid, region.first + page,
+                 region.level);
+    end
+    if (region.described && region.attribute_address != 0) begin
+      void'(cpt_model_update(region.attribute_address,
+                             range_attribute(region.first, target, flags), stage, asid, vmid, 0,
+                             region.first, region.first + region.pages - 1));
+    end
+    region.target = target;
+    region.flags = flags;
+    case (space)
+      0: s_regions[index] = region;
+      1: vs_regions[index] = region;
+      2: g_regions[index] = region;
+      default: vsg_regions[index] = region;
+    endcase
+    if (chance(30)) repeat (rand_range(1, 60)) @(negedge clk);
+    cover_region(space, region, chance(50));
+  endtask
+
+  // A command of any kind that changes nothing in memory
+  task automatic random_range_command();
+    int unsigned seq;
+    range_region_t region;
+    case (rand_range(0, 7))
+      0: begin
+        region = s_regions[rand_range(0, s_regions.size() - 1)];
+        u_cmd.fence(FENCE_SFENCE_VMA, va_of(region.first), 0, chance(50) ? 16'h51 : 16'h7, chance(30),
+                    chance(50));
+      end
+      1: begin
+        region = vs_regions[rand_range(0, vs_regions.size() - 1)];
+        u_cmd.fence(FENCE_HFENCE_VVMA, chance(70) ? va_of(region.first) : 0, chance(30),
+                    chance(50) ? 16'h52 : 16'h53, chance(30), chance(50));
+      end
+      2: begin
+        region = g_regions[rand_range(0, g_regions.size() - 1)];
+        u_cmd.fence(FENCE_HFENCE_GVMA, chance(70) ? region.first << 10 : 0, chance(30),
+                    chance(50) ? 14'h12 : 14'h11, chance(30), chance(50));
+      end
+      3: begin
+        region = g_regions[rand_range(0, g_regions.size() - 1)];
+        u_cmd.push_command(OP_INV_GPA, 0, 0, 0, chance(70) ? 14'h12 : 14'h11, chance(20),
+                           region.first << 12, longint'(rand_range(0, 600)) << 12, seq);
+      end
+      4: begin
+        region = vsg_regions[rand_range(0, vsg_regions.size() - 1)];
+        u_cmd.push_command(OP_INV_RANGE, chance(60), chance(50) ? 16'h53 : 16'h51, chance(20),
+                           14'h12, 0, region.first << 12, longint'(rand_range(0, 40)) << 12, seq);
+      end
+      5: u_cmd.push_command(OP_INV_ASID, chance(50), chance(50) ? 16'h51 : 16'h53, chance(20),
+                            14'h12, 0, 0, 0, seq);
+      6: u_cmd.push_command(OP_INV_VMID, 0, 0, 0, chance(50) ? 14'h12 : 14'h11, chance(20), 0, 0,
+                            seq);
+      default: u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+    endcase
+  endtask
+
+  // Wait until a range-node burst is in flight, for a command to land on a running search
+  task automatic wait_burst(int unsigned limit);
+    for (int unsigned waited = 0; waited < limit; waited++) begin
+      for (int id = 0; id < NUM_AXI_IDS; id++) begin
+        if (u_axi.owed[id] && u_axi.owed_beats[id] == 8) return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic check_range_errors();
+    int unsigned error_bits;
+    u_cmd.apb_read(u_cmd.CPT_REG_ERROR, error_bits);
+    if ((error_bits & RANGE_ERROR_MASK & ~range_errors_possible) != 0) begin
+      fail($sformatf("ERROR register %h has range bits that no search of this test can set (%h)",
+                     error_bits, range_errors_possible));
+    end
+    $display("range ERROR bits %h, of %h possible", error_bits & RANGE_ERROR_MASK,
+             range_errors_possible);
+  endtask
+
+  // Regions of 2 MiB or larger leaves whose search fills an entry, by space
+  function automatic int fillable_regions(ref range_region_t regions[$], input context_t value,
+                                          input bit virt);
+    int count = 0;
+    foreach (regions[i]) begin
+      int stage;
+      longint unsigned first_page;
+      longint unsigned last_page;
+      longint unsigned offset;
+      int perm_s1;
+      int perm_g;
+      longint unsigned leaf;
+      longint unsigned g_leaf;
+      int error;
+      if (regions[i].level == 0) continue;
+      count += cpt_model_range_search(longint'(value.satp), longint'(value.vsatp),
+                                      longint'(value.hgatp), longint'(value.range_root_s),
+                                      longint'(value.range_root_vs), longint'(value.range_root_g),
+                                      regions[i].first, int'(virt), stage, first_page, last_page,
+                                      offset, perm_s1, perm_g, leaf, g_leaf, error);
+    end
+    return count;
+  endfunction
+
+  task automatic test_range_random(int unsigned count);
+    bit done;
+    int fillable[4];
+    context_t choices[3];
+    int unsigned seq;
+    range_world(35);
+    choices = '{ctx_range_vs, ctx_range_g, ctx_range_vsg};
+    fillable[STAGE_S] = fillable_regions(s_regions, ctx_range_vs, 0);
+    fillable[STAGE_VS] = fillable_regions(vs_regions, ctx_range_vs, 1);
+    fillable[STAGE_G] = fillable_regions(g_regions, ctx_range_g, 1);
+    fillable[STAGE_VSG] = fillable_regions(vsg_regions, ctx_range_vsg, 1);
+    $display("regions with large leaves that fill a range entry: S %0d of %0d, VS %0d of %0d, G %0d of %0d, VS+G %0d of %0d",
+             fillable[STAGE_S], s_regions.size(), fillable[STAGE_VS], vs_regions.size(),
+             fillable[STAGE_G], g_regions.size(), fillable[STAGE_VSG], vsg_regions.size());
+    walk_reads_max = 24;
+    set_traffic_knobs(80, 70, 70, 70, 1, 16);
+    set_context(choices[rand_range(0, 2)]);
+    done = 0;
+    fork
+      begin
+        int unsigned sent = 0;
+        int unsigned next_knobs = 500;
+        while (sent < count) begin
+          @(negedge clk);
+          for (int port = 0; port < 2; port++) begin
+            if (sent < count && chance(50) &&
+                (port == 0 ? u_itlb.pending.size() : u_dtlb.pending.size()) < 2) begin
+              push(port, range_request());
+              sent++;
+            end
+          end
+          if (sent >= next_knobs) begin
+            next_knobs += 500;
+            set_traffic_knobs(rand_range(40, 100), rand_range(30, 100), rand_range(30, 100),
+                              rand_range(40, 100), rand_range(1, 4), rand_range(6, 24));
+          end
+        end
+        wait_idle();
+        done = 1;
+      end
+      begin
+        int choice = rand_range(0, 2);
+        while (!done) begin
+          repeat (rand_range(300, 1500)) @(negedge clk);
+          choice = (choice + rand_range(1, 2)) % 3;
+          ctx = choices[choice];
+        end
+      end
+      begin
+        while (!done) begin
+          repeat (rand_range(100, 800)) @(negedge clk);
+          if (done) break;
+          if (chance(40)) begin
+            wait_burst(300);
+            repeat (rand_range(0, 12)) @(negedge clk);
+          end
+          case (rand_range(0, 9))
+            0, 1, 2: move_region(rand_range(0, 3));
+            default: random_range_command();
+          endcase
+          if (u_cmd.open_commands() > 3 || cpt_model_pending_changes() > 24) wait_commands();
+        end
+      end
+    join
+    wait_commands();
+
+    // Each space once more without commands, so that range entries live long enough to hit
+    foreach (choices[c]) begin
+      set_context(choices[c]);
+      for (int i = 0; i < 200; i++) begin
+        push(i % 2, range_request());
+        if (i % 4 == 3) wait_idle();
+      end
+      wait_search();
+    end
+    u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+    u_cmd.wait_complete(seq);
+    check_range_errors();
+    $display("range hits told apart from page hits: S %0d, VS %0d, G %0d, VS+G %0d",
+             range_responses_by_stage[STAGE_S], range_responses_by_stage[STAGE_VS],
+             range_responses_by_stage[STAGE_G], range_responses_by_stage[STAGE_VSG]);
+    for (int stage = 0; stage < 4; stage++) begin
+      if (range_responses_by_stage[stage] == 0 && fillable[stage] != 0) begin
+        fail($sformatf("no response of stage %0d was a range hit", stage));
+      end
+    end
+  endtask
+
+  // One request that must be a range hit: three cycles, 4 KiB, as the model's range answer
+  task automatic expect_range_hit(string name, int port, l1_req_t request);
+    int unsigned responses_before = range_responses;
+    run_case(name, port, request, RESULT_OK, LABEL_HIT_RANGE);
+    if (range_responses != responses_before + 1) begin
+      fail($sformatf("case %s: %s answered by the page tables, a range hit was expected",
+                     name, req_text(request)));
+    end
+  endtask
+
+  // One request that must not be a range hit
+  task automatic expect_no_range_hit(string name, int port, l1_req_t request);
+    int unsigned responses_before = range_responses;
+    run_case(name, port, request, RESULT_OK);
+    wait_search();
+    if (range_responses != responses_before) begin
+      fail($sformatf("case %s: %s answered by a range entry that should be gone", name,
+                     req_text(request)));
+    end
+  endtask
+
+  // Let the search that the last fill started finish: no read owed and no address offered
+  // for 60 cycles in a row
+  task automatic wait_search();
+    int unsigned quiet = 0;
+    wait_idle();
+    for (int unsigned waited = 0; quiet < 60 && waited < 20000; waited++) begin
+      @(negedge clk);
+      quiet = u_axi.owed_count() == 0 && axi_arvalid !== 1'b1 ? quiet + 1 : 0;
+    end
+  endtask
+
+  // Range entry after one walk, then hits on it
+  task automatic warm_range(string name, l1_req_t first, l1_req_t second);
+    run_case({name, " warm"}, 0, first, RESULT_OK);
+    wait_search();
+    expect_range_hit({name, " hit"}, 1, second);
+  endtask
+
+  // ERROR bit set by the search of one page, against the model; the bits are cleared after
+  task automatic check_search_error(string name, l1_req_t request);
+    int unsigned error_bits;
+    int want;
+    want = range_error_of(ctx, request);
+    u_cmd.apb_write(u_cmd.CPT_REG_ERROR, RANGE_ERROR_MASK);
+    run_case({name, " walk"}, 0, request, RESULT_OK);
+    wait_search();
+    u_cmd.apb_read(u_cmd.CPT_REG_ERROR, error_bits);
+    if ((error_bits & RANGE_ERROR_MASK) != want) begin
+      fail($sformatf("case %s: ERROR range bits %h after the search, the model gives %h", name,
+                     error_bits & RANGE_ERROR_MASK, want));
+    end
+    u_cmd.apb_write(u_cmd.CPT_REG_ERROR, RANGE_ERROR_MASK);
+  endtask
+
+  // S space of one region of 2 MiB pages under a fresh ASID, with a tree of the given depth
+  // whose other descriptors are 4 KiB pages beside it
+  int unsigned range_asid_next = 16'h60;
+
+  // S space of regions of two 2 MiB pages under a fresh ASID, in a tree of the given depth.
+  // The region returned is one whose search reads the most nodes.
+  task automatic s_range_case(input int depth, output range_region_t region,
+                              output longint unsigned nodes[$]);
+    range_region_t regions[$];
+    longint unsigned root;
+    context_t value;
+    int longest = 0;
+    s_table = new_table();
+    for (int i = 0; i < (depth == 1 ? 2 : depth + 1); i++) begin
+      regions.push_back(make_region((64'd21 << 27) + (longint'(i) << 11), 1024,
+                                    random_ppn(1) & ~(64'h1 << (PPN_W - 1)), 1,
+                                    PTE_READ | PTE_WRITE | PTE_ACCESSED | PTE_DIRTY));
+    end
+    foreach (regions[i]) map_region(s_table, 0, regions[i]);
+    root = build_range_tree(regions, nodes, depth);
+    value = s_context(range_asid_next++, s_table);
+    value.range_root_s = range_root_of(root);
+    set_context(value);
+    foreach (regions[i]) begin
+      int error = range_error_of(ctx, make_req(regions[i].first, ACCESS_LOAD, PRIV_S));
+      if (cpt_model_range_path_length() > longest ||
+          (cpt_model_range_path_length() == longest && error != 0)) begin
+        longest = cpt_model_range_path_length();
+        region = regions[i];
+      end
+    end
+  endtask
+
+  task automatic test_range_errors();
+    range_region_t region;
+    longint unsigned nodes[$];
+    longint unsigned path[$];
+    walk_reads_max = 4;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+
+    // Deepest legal tree: every node of the path is read and the leaf fills
+    s_range_case(8, region, nodes);
+    void'(range_error_of(ctx, make_req(region.first + 3, ACCESS_LOAD, PRIV_S)));
+    for (int i = 0; i < cpt_model_range_path_length(); i++) path.push_back(cpt_model_range_path(i));
+    if (path.size() != 8) fail($sformatf("depth-8 case: the model's search reads %0d nodes", path.size()));
+    check_search_error("depth 8", make_req(region.first + 3, ACCESS_LOAD, PRIV_S));
+    foreach (path[i]) begin
+      if (u_axi.reads_of(path[i]) == 0) fail($sformatf("depth 8: node %0d at %h never read", i, path[i]));
+    end
+    expect_range_hit("depth 8", 1, make_req(region.first + 700, ACCESS_STORE, PRIV_S));
+
+    // One level too deep
+    s_range_case(9, region, nodes);
+    if (range_error_of(ctx, make_req(region.first + 3, ACCESS_LOAD, PRIV_S)) != 4) begin
+      fail("depth-9 case: the model's search does not end too deep");
+    end
+    check_search_error("depth 9", make_req(region.first + 3, ACCESS_LOAD, PRIV_S));
+    expect_no_range_hit("depth 9", 1, make_req(region.first + 700, ACCESS_LOAD, PRIV_S));
+
+    // An error on each beat of the root, then of the leaf
+    for (int beat = 0; beat < 8; beat++) begin
+      s_range_case(rand_range(2, 4), region, nodes);
+      void'(range_error_of(ctx, make_req(region.first, ACCESS_LOAD, PRIV_S)));
+      cpt_model_mem_set_error((beat % 2 == 0 ? cpt_model_range_path(0) :
+                              cpt_model_range_path(cpt_model_range_path_length() - 1)) + 8 * beat,
+                              beat < 4 ? int'(AXI_RESP_SLVERR) : int'(AXI_RESP_DECERR));
+      check_search_error($sformatf("error on beat %0d", beat),
+                         make_req(region.first + 1, ACCESS_LOAD, PRIV_S));
+      expect_no_range_hit($sformatf("error on beat %0d", beat), 1,
+                          make_req(region.first + 600, ACCESS_LOAD, PRIV_S));
+    end
+
+    // Malformed nodes of every kind, on the path and off it, with noise in unused words
+    for (int round = 0; round < 24; round++) begin
+      s_range_case(rand_range(1, 5), region, nodes);
+      foreach (nodes[i]) if (chance(50)) scribble_unused(nodes[i]);
+      void'(range_error_of(ctx, make_req(region.first, ACCESS_LOAD, PRIV_S)));
+      corrupt_range_node(chance(75) ?
+                         cpt_model_range_path(rand_range(0, cpt_model_range_path_length() - 1)) :
+                         nodes[rand_range(0, nodes.size() - 1)]);
+
+      // An error beat and a malformed header in one node rank as the error
+      if (round % 6 == 5) begin
+        cpt_model_mem_write(cpt_model_range_path(0), cpt_model_mem_read(cpt_model_range_path(0)) & ~64'h1);
+        cpt_model_mem_set_error(cpt_model_range_path(0) + 8 * rand_range(1, 7), int'(AXI_RESP_SLVERR));
+      end
+      check_search_error($sformatf("malformed round %0d", round),
+                         make_req(region.first + 2, ACCESS_LOAD, PRIV_S));
+      if (range_error_of(ctx, make_req(region.first + 2, ACCESS_LOAD, PRIV_S)) != 0) begin
+        expect_no_range_hit($sformatf("malformed round %0d", round), 1,
+                            make_req(region.first + 900, ACCESS_LOAD, PRIV_S));
+      end
+    end
+  endtask
+
+  // A range whose limit is the last page of the 48-bit space, its shootdown and its split
+  task automatic test_range_top();
+    range_region_t regions[$];
+    longint unsigned nodes[$];
+    longint unsigned root;
+    longint unsigned top = VPN_MASK;
+    longint unsigned first;
+    longint unsigned moved;
+    context_t value;
+    int unsigned seq;
+    walk_reads_max = 4;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    s_table = new_table();
+    first = top - 1023;
+    begin
+      range_region_t region;
+      region.first = first;
+      region.pages = 1024;
+      region.level = 1;
+      region.target = random_ppn(1) & ~(64'h1 << (PPN_W - 1));
+      region.flags = PTE_READ | PTE_WRITE | PTE_ACCESSED | PTE_DIRTY;
+      region.described = 1;
+      region.fixed = 0;
+      region.attribute_address = 0;
+      regions.push_back(region);
+      region.first = first - 4096;
+      region.pages = 512;
+      region.target = random_ppn(1) & ~(64'h1 << (PPN_W - 1));
+      region.described = 0;
+      regions.push_back(region);
+    end
+    foreach (regions[i]) map_region(s_table, 0, regions[i]);
+    root = build_range_tree(regions, nodes, 1);
+    value = s_context(16'h5e, s_table);
+    value.range_root_s = range_root_of(root);
+    set_context(value);
+
+    // Hits on the last page and the one before it
+    warm_range("top", make_req(canonical(top - 700), ACCESS_LOAD, PRIV_S),
+               make_req(canonical(top), ACCESS_LOAD, PRIV_S));
+    expect_range_hit("top minus one", 0, make_req(canonical(top - 1), ACCESS_STORE, PRIV_S));
+
+    // A shootdown whose span ends at the top drops the entry
+    u_cmd.push_command(OP_INV_RANGE, 0, 16'h5e, 0, 0, 0, (top - 1) << 12, 64'h2000, seq);
+    u_cmd.wait_complete(seq);
+    expect_no_range_hit("top after INV_RANGE", 1, make_req(canonical(top), ACCESS_LOAD, PRIV_S));
+    wait_search();
+    expect_range_hit("top refilled", 0, make_req(canonical(top - 1), ACCESS_LOAD, PRIV_S));
+
+    // Split: the upper 2 MiB moves to a second descriptor, the first keeps the lower 2 MiB
+    moved = random_ppn(1) & ~(64'h1 << (PPN_W - 1));
+    change_pte(cpt_model_pte_address(s_table, 0, (top - 511) << 12, 1),
+               leaf_pte(moved, regions[0].flags), STAGE_S, 16'h5e, 0, top - 511, 1);
+    void'(cpt_model_update(root, 64'h1 | 64'h2 | (64'd2 << 2), STAGE_S, 16'h5e, 0, 0, first, top));
+    void'(cpt_model_update(root + 16, top - 512, STAGE_S, 16'h5e, 0, 0, first, top));
+    void'(cpt_model_update(root + 32, top - 511, STAGE_S, 16'h5e, 0, 0, first, top));
+    void'(cpt_model_update(root + 40, top, STAGE_S, 16'h5e, 0, 0, first, top));
+    void'(cpt_model_update(root + 48, range_attribute(top - 511, moved, regions[0].flags), STAGE_S,
+                           16'h5e, 0, 0, first, top));
+    u_cmd.push_command(OP_INV_RANGE, 0, 16'h5e, 0, 0, 0, first << 12, 64'd1024 << 12, seq);
+    u_cmd.wait_complete(seq);
+    run_case("split lower", 0, make_req(canonical(first + 5), ACCESS_LOAD, PRIV_S), RESULT_OK);
+    wait_search();
+    expect_range_hit("split lower", 1, make_req(canonical(first + 6), ACCESS_LOAD, PRIV_S));
+    run_case("split upper", 0, make_req(canonical(top), ACCESS_LOAD, PRIV_S), RESULT_OK);
+    wait_search();
+    expect_range_hit("split upper", 1, make_req(canonical(top - 1), ACCESS_STORE, PRIV_S));
+    expect_range_hit("split lower again", 0, make_req(canonical(top - 512), ACCESS_LOAD, PRIV_S));
+  endtask
+
+  // Combined VS+G range entries: the intersection fill, the G-stage commands that drop them,
+  // and a guest whose G ranges move
+  task automatic test_range_vsg();
+    localparam int unsigned VMID = 14'h21;
+    longint unsigned nodes[$];
+    longint unsigned root;
+    longint unsigned gva = 64'd45 << 27;
+    longint unsigned gpa = VSG_GPA_START;
+    longint unsigned gx = G_GPA_START;
+    longint unsigned gy = G_GPA_START + 64'h2000;
+    longint unsigned moved;
+    range_region_t window;
+    walk_reads_max = 24;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+
+    // G stage: table region one to one and at the window, the two pieces under the guest
+    // region, and two regions of the G-only guest
+    g_regions.delete();
+    vsg_regions.delete();
+    g_table = cpt_model_alloc_table(4);
+    if (g_table == '1) fail("table region exhausted");
+    if (cpt_model_set_pte(g_table, 1, TABLE_BASE, 2, leaf_pte(TABLE_BASE >> 12, G_FLAGS_ALL)) != 0) begin
+      fail("G-stage table refused the table region");
+    end
+    window = make_region(RANGE_WINDOW_GPA >> 12, 64'h1 << 18, TABLE_BASE >> 12, 2, G_FLAGS_ALL);
+    window.fixed = 1;
+    g_regions.push_back(window);
+    g_regions.push_back(make_region(gpa, 512, random_ppn(1) & ~(64'h1 << 43), 1, G_FLAGS_ALL));
+    g_regions.push_back(make_region(gpa + 512, 512, random_ppn(1) & ~(64'h1 << 43), 1, G_FLAGS_ALL));
+    g_regions.push_back(make_region(gx, 512, random_ppn(1) & ~(64'h1 << 43), 1, G_FLAGS_ALL));
+    g_regions.push_back(make_region(gy, 512, random_ppn(1) & ~(64'h1 << 43), 1, G_FLAGS_ALL));
+    foreach (g_regions[i]) map_region(g_table, 1, g_regions[i]);
+    root = build_range_tree(g_regions, nodes, 2);
+
+    ctx_range_g = '0;
+    ctx_range_g.hgatp.mode = MODE_SV48;
+    ctx_range_g.hgatp.vmid = VMID;
+    ctx_range_g.hgatp.ppn = g_table[PPN_W-1:0];
+    ctx_range_g.range_root_g = range_root_of(root);
+
+    // The guest region: 4 MiB of GVA over the two G pieces
+    vsg_table = new_table();
+    vsg_regions.push_back(make_region(gva, 1024, gpa, 1, VS_FLAGS_ALL));
+    map_region(vsg_table, 0, vsg_regions[0]);
+    root = build_range_tree(vsg_regions, vsg_range_nodes, 1, RANGE_WINDOW_GPA - TABLE_BASE);
+    ctx_range_vsg = ctx_range_g;
+    ctx_range_vsg.vsatp = make_satp(MODE_SV48, 16'h61, vsg_table);
+    ctx_range_vsg.range_root_vs = range_root_of(root);
+
+    // The fill is the intersection: the lower piece only, then the upper one after its walk
+    set_context(ctx_range_vsg);
+    warm_range("intersection", vreq(gva + 5, ACCESS_LOAD), vreq(gva + 100, ACCESS_STORE));
+    expect_range_hit("intersection low end", 0, vreq(gva, ACCESS_LOAD));
+    expect_range_hit("intersection high end", 1, vreq(gva + 511, ACCESS_LOAD));
+    expect_no_range_hit("outside the intersection", 0, vreq(gva + 600, ACCESS_LOAD));
+    wait_search();
+    expect_range_hit("upper piece", 1, vreq(gva + 700, ACCESS_LOAD));
+
+    // G-only entries
+    set_context(ctx_range_g);
+    warm_range("G only x", vreq(gx + 1, ACCESS_LOAD), vreq(gx + 2, ACCESS_LOAD));
+    warm_range("G only y", vreq(gy + 1, ACCESS_LOAD), vreq(gy + 2, ACCESS_LOAD));
+
+    // HFENCE.GVMA of one page of y: y goes by overlap, x stays, every combined entry goes
+    u_cmd.fence(FENCE_HFENCE_GVMA, (gy + 7) << 10, 0, VMID, 0);
+    expect_range_hit("G only x after GVMA", 0, vreq(gx + 3, ACCESS_LOAD));
+    expect_no_range_hit("G only y after GVMA", 1, vreq(gy + 3, ACCESS_LOAD));
+    set_context(ctx_range_vsg);
+    expect_no_range_hit("combined after GVMA", 0, vreq(gva + 101, ACCESS_LOAD));
+    wait_search();
+    expect_range_hit("combined refilled", 1, vreq(gva + 102, ACCESS_LOAD));
+
+    // A queued INV_GPA over x drops the combined entries too
+    begin
+      int unsigned seq;
+      u_cmd.push_command(OP_INV_GPA, 0, 0, 0, VMID, 0, gx << 12, 64'h1000, seq);
+      u_cmd.wait_complete(seq);
+    end
+    expect_no_range_hit("combined after INV_GPA", 0, vreq(gva + 103, ACCESS_LOAD));
+    set_context(ctx_range_g);
+    expect_no_range_hit("G only x after INV_GPA", 1, vreq(gx + 4, ACCESS_LOAD));
+
+    // HFENCE.VVMA of one guest page drops the combined entry that overlaps it
+    set_context(ctx_range_vsg);
+    wait_search();
+    expect_range_hit("combined before VVMA", 1, vreq(gva + 104, ACCESS_LOAD));
+    u_cmd.fence(FENCE_HFENCE_VVMA, (gva + 300) << 12, 0, 16'h61, 0);
+    expect_no_range_hit("combined after VVMA", 0, vreq(gva + 105, ACCESS_LOAD));
+
+    // The lower G piece moves: new host frames once HFENCE.GVMA completes
+    moved = random_ppn(1) & ~(64'h1 << 43);
+    change_pte(cpt_model_pte_address(g_table, 1, gpa << 12, 1), leaf_pte(moved, G_FLAGS_ALL),
+               STAGE_G, 0, VMID, gpa, 1);
+    void'(cpt_model_update(g_regions[1].attribute_address,
+                           range_attribute(gpa, moved, G_FLAGS_ALL), STAGE_G, 0, VMID, 0, gpa,
+                           gpa + 511));
+    repeat (20) @(negedge clk);
+    u_cmd.fence(FENCE_HFENCE_GVMA, gpa << 10, 0, VMID, 0);
+    run_case("moved piece", 0, vreq(gva + 106, ACCESS_LOAD), RESULT_OK);
+    wait_search();
+    expect_range_hit("moved piece", 1, vreq(gva + 107, ACCESS_LOAD));
+
+    // The window that holds the VS range nodes moves: the nodes are copied to the new host
+    // frames and the old copy is changed to other frames, which no search may read again
+    foreach (vsg_range_nodes[i]) begin
+      for (int word = 0; word < 8; word++) begin
+        cpt_model_mem_write(vsg_range_nodes[i] - TABLE_BASE + TABLE_MOVED_BASE + 8 * word,
+                            cpt_model_mem_read(vsg_range_nodes[i] + 8 * word));
+      end
+    end
+    cpt_model_mem_write(vsg_regions[0].attribute_address,
+                        range_attribute(gva, random_ppn(1) & ~(64'h1 << 43), VS_FLAGS_ALL));
+    change_pte(cpt_model_pte_address(g_table, 1, RANGE_WINDOW_GPA, 2),
+               leaf_pte(TABLE_MOVED_BASE >> 12, G_FLAGS_ALL), STAGE_G, 0, VMID,
+               RANGE_WINDOW_GPA >> 12, 2);
+    void'(cpt_model_update(g_regions[0].attribute_address,
+                           range_attribute(RANGE_WINDOW_GPA >> 12, TABLE_MOVED_BASE >> 12,
+                                           G_FLAGS_ALL),
+                           STAGE_G, 0, VMID, 0, RANGE_WINDOW_GPA >> 12,
+                           (RANGE_WINDOW_GPA >> 12) + (64'h1 << 18) - 1));
+    u_cmd.fence(FENCE_HFENCE_GVMA, 0, 1, VMID, 0);
+    run_case("moved window", 0, vreq(gva + 200, ACCESS_LOAD), RESULT_OK);
+    wait_search();
+    expect_range_hit("moved window", 1, vreq(gva + 201, ACCESS_LOAD));
+    expect_no_range_hit("moved window, upper piece", 0, vreq(gva + 800, ACCESS_LOAD));
+    wait_search();
+    expect_range_hit("moved window, upper piece", 1, vreq(gva + 801, ACCESS_LOAD));
+  endtask
+
+  // Range-hit latency and rate, alone and mixed with page hits
+  task automatic test_range_targets();
+    range_region_t regions[$];
+    longint unsigned nodes[$];
+    longint unsigned root;
+    longint unsigned range_pages[$];
+    longint unsigned pages_4k[$];
+    longint unsigned pages_2m[$];
+    longint unsigned pages_1g[$];
+    longint unsigned mixed[$];
+    context_t value;
+    int unsigned responses_before;
+    int latency;
+    int stream_latency;
+    walk_reads_max = 4;
+    set_traffic_knobs(100, 100, 100, 100, 2, 8);
+    s_table = new_table();
+    for (int i = 0; i < 12; i++) begin
+      regions.push_back(make_region(vpn_of(5, 3, 2 * i, 0), 1024,
+                                    random_ppn(1) & ~(64'h1 << 43), 1,
+                                    PTE_READ | PTE_ACCESSED));
+    end
+    foreach (regions[i]) map_region(s_table, 0, regions[i]);
+    root = build_range_tree(regions, nodes, 3);
+    for (int i = 0; i < 64; i++) begin
+      pages_4k.push_back(vpn_of(6, 9, 100, i));
+      write_pte(s_table, pages_4k[i], 0, leaf_pte(random_ppn(0), PTE_READ | PTE_ACCESSED));
+    end
+    for (int i = 0; i < 16; i++) begin
+      pages_2m.push_back(vpn_of(7, 10, i + 1, 0));
+      write_pte(s_table, pages_2m[i], 1, leaf_pte(random_ppn(1), PTE_READ | PTE_ACCESSED));
+    end
+    for (int i = 0; i < 4; i++) begin
+      pages_1g.push_back(vpn_of(301, i * 7 + 1, 0, 0));
+      write_pte(s_table, pages_1g[i], 2, leaf_pte(random_ppn(2), PTE_READ | PTE_ACCESSED));
+    end
+    value = s_context(16'h78, s_table);
+    value.range_root_s = range_root_of(root);
+    set_context(value);
+
+    // One walk per region fills its range entry, then one hit each on its own
+    foreach (regions[i]) begin
+      run_case("range warm", i % 2, make_req(regions[i].first + 1, ACCESS_LOAD, PRIV_S), RESULT_OK);
+      wait_search();
+    end
+    foreach (regions[i]) begin
+      expect_range_hit("range hit", i % 2,
+                       make_req(regions[i].first + rand_range(0, 1023), ACCESS_LOAD, PRIV_S));
+    end
+    check_latency(LABEL_HIT_RANGE, "range hit", 3, 3);
+    latency = latency_max_of(LABEL_HIT_RANGE);
+
+    // Page entries for the mixed stream, one walk at a time
+    foreach (pages_4k[i]) run_case("4K warm", i % 2, make_req(pages_4k[i], ACCESS_LOAD, PRIV_S), RESULT_OK);
+    foreach (pages_2m[i]) run_case("2M warm", i % 2, make_req(pages_2m[i], ACCESS_LOAD, PRIV_S), RESULT_OK);
+    foreach (pages_1g[i]) run_case("1G warm", i % 2, make_req(pages_1g[i], ACCESS_LOAD, PRIV_S), RESULT_OK);
+    wait_search();
+
+    // Back-to-back range hits: every response must be the range answer
+    foreach (regions[i]) begin
+      for (int k = 0; k < 4; k++) range_pages.push_back(regions[i].first + rand_range(0, 1023));
+    end
+    responses_before = range_responses;
+    run_stream(LABEL_STREAM_RANGE, range_pages, 2000);
+    check_latency(LABEL_STREAM_RANGE, "range stream hit", 3, 3);
+    stream_latency = latency_max_of(LABEL_STREAM_RANGE);
+    if (range_responses - responses_before != 2000) begin
+      fail($sformatf("range stream: %0d of 2000 responses were range hits", range_responses - responses_before));
+    end
+
+    // Range hits mixed with 4 KiB, 2 MiB and 1 GiB page hits
+    mixed = {range_pages, pages_4k};
+    foreach (pages_2m[i]) mixed.push_back(pages_2m[i] + rand_range(0, 511));
+    foreach (pages_1g[i]) mixed.push_back(pages_1g[i] + rand_range(0, (1 << 18) - 1));
+    run_stream(LABEL_STREAM_RANGE_MIXED, mixed, 2000);
+    check_latency(LABEL_STREAM_RANGE_MIXED, "range and page mixed hit", 3, 4);
+
+    $display("TARGET range_hit_latency=%0d range_stream_latency=%0d", latency, stream_latency);
+    $display("TARGET rate_range=%0.3f rate_range_mixed=%0.3f",
+             stream_rate[LABEL_STREAM_RANGE - LABEL_STREAM_4K],
+             stream_rate[LABEL_STREAM_RANGE_MIXED - LABEL_STREAM_4K]);
+    if (stream_rate[LABEL_STREAM_RANGE - LABEL_STREAM_4K] < 1.0 ||
+        stream_rate[LABEL_STREAM_RANGE_MIXED - LABEL_STREAM_4K] < 1.0) begin
+      fail("range streams below one lookup per cycle");
+    end
+  endtask
+
   // Test sequence
 
   string       test_name;
@@ -2557,6 +3635,13 @@ module tb_top;
       "replay_mark_vs_answer": test_replay_mark_vs_answer();
       "replay_pre_bump_response": test_replay_pre_bump_response();
 `endif
+
+
+      "range_random": test_range_random(4000);
+      "range_errors": test_range_errors();
+      "range_top": test_range_top();
+      "range_vsg": test_range_vsg();
+      "range_targets": test_range_targets();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

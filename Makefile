@@ -314,16 +314,21 @@ mutants:
 
 TARGETS_DIR := $(BUILD)/targets
 
+# Page hits (targets) and range hits (range_targets)
 targets:
 	@mkdir -p $(TARGETS_DIR)
-	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "targets" { print $$2; exit }' $(TESTS_LIST) 2>/dev/null); \
-	seed=$${seed:-1}; log=$(TARGETS_DIR)/targets.log; \
-	timeout $(RUN_LIMIT) $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) \
-	  +test=targets +seed=$$seed $(call plusargs,targets,$$seed) >$$log 2>&1; rc=$$?; \
-	grep '^TARGET' $$log; \
-	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || ! grep -q '^TARGET' $$log; then \
-	  echo "FAIL targets (exit $$rc, see $$log)"; exit 1; \
-	fi
+	@failed=0; \
+	for test in targets range_targets; do \
+	  seed=$$(awk -v t=$$test '{ sub(/#.*/, "") } $$1 == t { print $$2; exit }' $(TESTS_LIST) 2>/dev/null); \
+	  seed=$${seed:-1}; log=$(TARGETS_DIR)/$$test.log; \
+	  timeout $(RUN_LIMIT) $(call SIM,$(TOP_TB_LIST),tb_top,$$seed) \
+	    +test=$$test +seed=$$seed $(call plusargs,$$test,$$seed) >$$log 2>&1; rc=$$?; \
+	  grep '^TARGET' $$log; \
+	  if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || ! grep -q '^TARGET' $$log; then \
+	    echo "FAIL $$test (exit $$rc, see $$log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
 
 # Average walker reads per nested walk, one line per page-size setup
 

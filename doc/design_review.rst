@@ -46,7 +46,9 @@ models run under ``make model``, outside CI.
        A scan still fits the 300-cycle figure.
      - dv/unit/page_tlb (scan match rules for G-stage commands),
        dv/unit/shootdown (G-stage commands always scan), top-level
-       ``gpa_combined``.
+       ``gpa_combined``, and ``range_vsg`` for combined range entries
+       (HFENCE.GVMA and INV_GPA drop every one of the VMID, G-only range
+       entries go by overlap, a moved G range gives its new frames).
    * - DR-2
      - A guest 2 MiB page backed by 4 KiB host pages is cached as 4 KiB
        combined pieces in many rows. The guest write-protects it and fences
@@ -81,7 +83,9 @@ models run under ``make model``, outside CI.
      - Compare and select of the flop arrays happen in the same cycle
        (stage 1), and only the offset add is left for stage 2.
      - Pipeline model (``make model``), dv/unit/range_tlb (a fill of the entry
-       that a lookup matched in the same cycle), top-level ``range_split``.
+       that a lookup matched in the same cycle), top-level ``range_split`` and
+       ``range_random`` (fills and searches under random traffic and
+       commands, every range hit checked against the model).
    * - DR-5
      - Walk W's leaf PTE returns in cycle t while the step datapath serves
        another walk. A covering INV_RANGE marks W in cycle t. Only data of
@@ -179,9 +183,10 @@ models run under ``make model``, outside CI.
      - The select moves into stage 1 with the compare (about 1.5 ns), and
        the add stays alone in stage 2 (about 1.45 ns). This is also the fix
        for DR-4.
-     - ``make targets`` (latency and rate), top-level ``range_split`` (range
-       hits). ``make synth`` reports the range TLB's stage-1 path 146 ps short
-       of the clock without buffering (doc/known_issues.rst).
+     - ``make targets`` (latency and rate, of range hits in
+       ``range_targets``), top-level ``range_split`` (range hits). ``make
+       synth`` reports the range TLB's stage-1 path 146 ps short of the clock
+       without buffering (doc/known_issues.rst).
    * - DR-13
      - A ring command reaching a node whose engine is busy with a local scan
        waits about 270 cycles. Three such nodes push a 16-node shootdown from
@@ -208,7 +213,9 @@ models run under ``make model``, outside CI.
        range search still uses the old one.
      - dv/unit/lookup (context snapshot), top-level ``context_switch``. The
        range walker reads the same snapshot, and the front end waits for it to
-       be idle before loading a new one (range walker checker).
+       be idle before loading a new one (range walker checker). Top-level
+       ``range_random`` switches among three guest contexts while range
+       searches run.
    * - SR-2
      - The L1 holds a 4 KiB piece of a guest 2 MiB page, taken from a split
        combined entry. The guest fences another address in that page. This

@@ -3344,6 +3344,46 @@ module tb_top;
     wait_search();
     expect_range_hit("split upper", 1, make_req(canonical(top - 1), ACCESS_STORE, PRIV_S));
     expect_range_hit("split lower again", 0, make_req(canonical(top - 512), ACCESS_LOAD, PRIV_S));
+
+    // A descriptor whose limit reaches 2^36 gives no fill, in S and in G alone
+    regions.delete();
+    s_table = new_table();
+    regions.push_back(make_region(VPN_MASK - 1023, 1024, random_ppn(1) & ~(64'h1 << 43), 1,
+                                  PTE_READ | PTE_ACCESSED));
+    foreach (regions[i]) map_region(s_table, 0, regions[i]);
+    cpt_model_range_begin(rng_next());
+    cpt_model_range_add(VPN_MASK - 1023, VPN_MASK + 3,
+                        range_attribute(VPN_MASK - 1023, regions[0].target, regions[0].flags));
+    root = cpt_model_range_build(1, 0);
+    value = s_context(16'h5f, s_table);
+    value.range_root_s = range_root_of(root);
+    set_context(value);
+    run_case("limit past 2^36", 0, make_req(canonical(VPN_MASK - 5), ACCESS_LOAD, PRIV_S), RESULT_OK);
+    wait_search();
+    expect_no_range_hit("limit past 2^36", 1, make_req(canonical(VPN_MASK - 700), ACCESS_LOAD, PRIV_S));
+
+    g_table = cpt_model_alloc_table(4);
+    if (g_table == '1) fail("table region exhausted");
+    regions.delete();
+    regions.push_back(make_region((64'h1 << VPN_W) - 512, 1024, random_ppn(1) & ~(64'h1 << 43), 1,
+                                  G_FLAGS_ALL));
+    regions.push_back(make_region((64'h1 << VPN_W) - 4096, 512, random_ppn(1) & ~(64'h1 << 43), 1,
+                                  G_FLAGS_ALL));
+    foreach (regions[i]) map_region(g_table, 1, regions[i]);
+    root = build_range_tree(regions, nodes, 1);
+    value = '0;
+    value.hgatp.mode = MODE_SV48;
+    value.hgatp.vmid = 14'h2f;
+    value.hgatp.ppn = g_table[PPN_W-1:0];
+    value.range_root_g = range_root_of(root);
+    set_context(value);
+    walk_reads_max = 4;
+    run_case("G limit past 2^36", 0, vreq(regions[0].first + 5, ACCESS_LOAD), RESULT_OK);
+    wait_search();
+    expect_no_range_hit("G limit past 2^36", 1, vreq(regions[0].first + 6, ACCESS_LOAD));
+    expect_no_range_hit("G limit past 2^36, above", 0, vreq(regions[0].first + 600, ACCESS_LOAD));
+    warm_range("G limit below 2^36", vreq(regions[1].first + 5, ACCESS_LOAD),
+               vreq(regions[1].first + 6, ACCESS_LOAD));
   endtask
 
   // Combined VS+G range entries: the intersection fill, the G-stage commands that drop them,

@@ -14,6 +14,12 @@
 #define DEPTH_MAX 8
 #define PATH_MAX_NODES 64
 
+/* Permission bits D A G U X W R of a descriptor */
+#define PERM_R 0x01
+#define PERM_U 0x08
+#define PERM_A 0x20
+#define PERM_NODE (PERM_R | PERM_A | PERM_U)
+
 enum { SEARCH_FOUND, SEARCH_NONE, SEARCH_ERROR };
 
 typedef struct {
@@ -120,6 +126,10 @@ static int node_host(uint64_t node, node_translation *translation, uint64_t *hos
             return outcome;
         translation->valid = 1;
     }
+
+    /* The node read is an implicit G-stage access: R, A and U, or the search ends quietly */
+    if ((translation->last.perm & PERM_NODE) != PERM_NODE)
+        return SEARCH_NONE;
     *host = (((gpa_page + translation->last.offset) & PPN_MASK) << 12) | (node & 0xfff);
     return SEARCH_FOUND;
 }
@@ -219,7 +229,8 @@ int cpt_model_range_search(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64
         if (!(root & ROOT_ENABLE))
             return 0;
         outcome = search_table(root_address(root), page, NULL, &first_stage, error);
-        if (outcome != SEARCH_FOUND || first_stage.last >= VPN_LIMIT)
+        if (outcome != SEARCH_FOUND || first_stage.last >= VPN_LIMIT ||
+            !(first_stage.perm & PERM_A))
             return 0;
         *stage = virt ? CPT_STAGE_VS : CPT_STAGE_S;
         *first_page = first_stage.first;
@@ -236,7 +247,8 @@ int cpt_model_range_search(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64
             return 0;
         outcome = search_table(root_address(root_g), va_page & PAGE_MASK_38, NULL, &second_stage,
                                error);
-        if (outcome != SEARCH_FOUND || second_stage.last >= VPN_LIMIT)
+        if (outcome != SEARCH_FOUND || second_stage.last >= VPN_LIMIT ||
+            (second_stage.perm & (PERM_A | PERM_U)) != (PERM_A | PERM_U))
             return 0;
         *stage = CPT_STAGE_G;
         *first_page = second_stage.first;
@@ -264,7 +276,8 @@ int cpt_model_range_search(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64
         offset_vs = signed_offset(first_stage.offset);
         gpa_page = (uint64_t)((int64_t)page + offset_vs) & PPN_MASK;
         outcome = search_table(root_address(root_g), gpa_page, NULL, &second_stage, error);
-        if (outcome != SEARCH_FOUND)
+        if (outcome != SEARCH_FOUND || !(first_stage.perm & PERM_A) ||
+            (second_stage.perm & (PERM_A | PERM_U)) != (PERM_A | PERM_U))
             return 0;
         low = (int64_t)first_stage.first;
         if ((int64_t)second_stage.first - offset_vs > low)

@@ -701,6 +701,12 @@ static void test_range(void)
                  ROOT(0x30000), 0x1010, 1, 0, 0, 0, 0, 0);
     expect_range("range vs+g node outside every G range", 0, SV48(2, 0x300), hgatp, 0,
                  ROOT(0x80000), ROOT(0x30000), 0x1090, 1, 0, 0, 0, 0, 0);
+
+    /* The G range of a VS node needs R, A and U; without U the search ends quietly */
+    cpt_model_mem_write(0x30000 + 24, 0x100 | (0x63ULL << 56));
+    expect_range("range vs+g node without U", 0, SV48(2, 0x300), hgatp, 0, ROOT(0x40000),
+                 ROOT(0x30000), 0x1090, 1, 0, 0, 0, 0, 0);
+    check_u64("range vs+g node without U", "nodes read", (uint64_t)cpt_model_range_path_length(), 1);
 }
 
 int main(void)

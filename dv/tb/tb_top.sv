@@ -3515,6 +3515,57 @@ module tb_top;
     expect_range_hit("moved window, upper piece", 1, vreq(gva + 801, ACCESS_LOAD));
   endtask
 
+  // A VS range-node read is an implicit G-stage access. The G range that translates the node
+  // must give R, A and U, or the search ends without a fill and without an error.
+  task automatic test_range_node_perm();
+    longint unsigned denied[4] = '{0, PTE_READ, PTE_ACCESSED, PTE_USER};
+    longint unsigned gva = 64'd46 << 27;
+    longint unsigned gpa = VSG_GPA_START;
+    longint unsigned nodes[$];
+    longint unsigned root;
+    range_region_t window;
+    walk_reads_max = 24;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    foreach (denied[i]) begin
+      g_regions.delete();
+      vsg_regions.delete();
+      g_table = cpt_model_alloc_table(4);
+      if (g_table == '1) fail("table region exhausted");
+      if (cpt_model_set_pte(g_table, 1, TABLE_BASE, 2, leaf_pte(TABLE_BASE >> 12, G_FLAGS_ALL)) != 0) begin
+        fail("G-stage table refused the table region");
+      end
+      window = make_region(RANGE_WINDOW_GPA >> 12, 64'h1 << 18, TABLE_BASE >> 12, 2,
+                           G_FLAGS_ALL & ~denied[i]);
+      g_regions.push_back(window);
+      g_regions.push_back(make_region(gpa, 1024, random_ppn(1) & ~(64'h1 << 43), 1, G_FLAGS_ALL));
+      foreach (g_regions[r]) map_region(g_table, 1, g_regions[r]);
+      root = build_range_tree(g_regions, nodes, 1);
+      ctx_range_vsg = '0;
+      ctx_range_vsg.hgatp.mode = MODE_SV48;
+      ctx_range_vsg.hgatp.vmid = 14'h30 + i;
+      ctx_range_vsg.hgatp.ppn = g_table[PPN_W-1:0];
+      ctx_range_vsg.range_root_g = range_root_of(root);
+      vsg_table = new_table();
+      vsg_regions.push_back(make_region(gva + (longint'(i) << 11), 1024, gpa, 1, VS_FLAGS_ALL));
+      map_region(vsg_table, 0, vsg_regions[0]);
+      root = build_range_tree(vsg_regions, vsg_range_nodes, 1, RANGE_WINDOW_GPA - TABLE_BASE);
+      ctx_range_vsg.vsatp = make_satp(MODE_SV48, 16'h70 + i, vsg_table);
+      ctx_range_vsg.range_root_vs = range_root_of(root);
+      set_context(ctx_range_vsg);
+      check_search_error($sformatf("node G range without %h", denied[i]),
+                         vreq(vsg_regions[0].first + 5, ACCESS_LOAD));
+      if (denied[i] == 0) begin
+        expect_range_hit("node G range allowed", 1, vreq(vsg_regions[0].first + 6, ACCESS_LOAD));
+      end else begin
+        expect_no_range_hit($sformatf("node G range without %h", denied[i]), 1,
+                            vreq(vsg_regions[0].first + 6, ACCESS_LOAD));
+        if (u_axi.reads_of(vsg_range_nodes[0]) != 0) begin
+          fail($sformatf("node G range without %h: the VS node was read", denied[i]));
+        end
+      end
+    end
+  endtask
+
   // Range-hit latency and rate, alone and mixed with page hits
   task automatic test_range_targets();
     range_region_t regions[$];
@@ -3682,6 +3733,7 @@ module tb_top;
       "range_top": test_range_top();
       "range_vsg": test_range_vsg();
       "range_targets": test_range_targets();
+      "range_node_perm": test_range_node_perm();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -380,7 +380,9 @@ models run under ``make model``, outside CI.
        serves another search. A checker assertion holds the rule.
      - Range walker checker ``a_g_range_cleared``, dv/unit/range_walker (a
        search keeps the G range of its root, the G table changes, and the
-       second search for the same page must search the G table again).
+       second search for the same page must search the G table again),
+       top-level ``range_vsg`` (the G range holding the VS range nodes moves
+       under HFENCE.GVMA, and the old host copy gives other frames).
    * - TR-2
      - Timing review. COVER after a nested G search must find the new range
        covering the node, or the walker would start the same G search again.

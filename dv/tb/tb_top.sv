@@ -3566,6 +3566,42 @@ module tb_top;
     end
   endtask
 
+  // More contexts than the context table holds, each with its own range table over the same
+  // pages: an evicted context's range entries must never hit for the context that reuses its
+  // index
+  task automatic test_range_contexts();
+    localparam int CONTEXTS = 12;
+    longint unsigned region_first = 64'd22 << 27;
+    context_t values[CONTEXTS];
+    longint unsigned nodes[$];
+    walk_reads_max = 4;
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    for (int c = 0; c < CONTEXTS; c++) begin
+      range_region_t regions[$];
+      longint unsigned page_table = new_table();
+      regions.push_back(make_region(region_first, 1024, random_ppn(1) & ~(64'h1 << 43), 1,
+                                    PTE_READ | PTE_WRITE | PTE_ACCESSED | PTE_DIRTY));
+      regions.push_back(make_region(region_first + 4096, 512, random_ppn(1) & ~(64'h1 << 43), 1,
+                                    PTE_READ | PTE_ACCESSED));
+      foreach (regions[i]) map_region(page_table, 0, regions[i]);
+      values[c] = s_context(16'h90 + c, page_table);
+      values[c].range_root_s = range_root_of(build_range_tree(regions, nodes, rand_range(1, 2)));
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int c = 0; c < CONTEXTS; c++) begin
+        int pick = (c * 5 + round) % CONTEXTS;
+        set_context(values[pick]);
+        run_case("context warm", 0, make_req(region_first + rand_range(0, 1023), ACCESS_LOAD, PRIV_S),
+                 RESULT_OK);
+        wait_search();
+        expect_range_hit("context hit", 1, make_req(region_first + rand_range(0, 1023), ACCESS_STORE,
+                                                    PRIV_S));
+        run_case("context other range", 0, make_req(region_first + 4096 + rand_range(0, 511),
+                                                    ACCESS_LOAD, PRIV_S), RESULT_OK);
+      end
+    end
+  endtask
+
   // Range-hit latency and rate, alone and mixed with page hits
   task automatic test_range_targets();
     range_region_t regions[$];
@@ -3734,6 +3770,7 @@ module tb_top;
       "range_vsg": test_range_vsg();
       "range_targets": test_range_targets();
       "range_node_perm": test_range_node_perm();
+      "range_contexts": test_range_contexts();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -3126,7 +3126,7 @@ module tb_top;
     end
   endtask
 
-  // One request that must be a range hit: three cycles, 4 KiB, as the model's range answer
+  // One request that only the model's range answer explains (4 KiB over a larger leaf)
   task automatic expect_range_hit(string name, int port, l1_req_t request);
     int unsigned responses_before = range_responses;
     run_case(name, port, request, RESULT_OK, LABEL_HIT_RANGE);
@@ -3181,8 +3181,6 @@ module tb_top;
     u_cmd.apb_write(u_cmd.CPT_REG_ERROR, RANGE_ERROR_MASK);
   endtask
 
-  // S space of one region of 2 MiB pages under a fresh ASID, with a tree of the given depth
-  // whose other descriptors are 4 KiB pages beside it
   int unsigned range_asid_next = 16'h60;
 
   // S space of regions of two 2 MiB pages under a fresh ASID, in a tree of the given depth.

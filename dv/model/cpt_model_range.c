@@ -271,7 +271,7 @@ int cpt_model_range_search(uint64_t satp, uint64_t vsatp, uint64_t hgatp, uint64
         translation.root = root_address(root_g);
         translation.valid = 0;
         outcome = search_table(root_address(root_vs), page, &translation, &first_stage, error);
-        if (outcome != SEARCH_FOUND)
+        if (outcome != SEARCH_FOUND || first_stage.last >= VPN_LIMIT)
             return 0;
         offset_vs = signed_offset(first_stage.offset);
         gpa_page = (uint64_t)((int64_t)page + offset_vs) & PPN_MASK;

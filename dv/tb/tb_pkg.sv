@@ -339,6 +339,7 @@ package tb_pkg;
                                              input longint unsigned last_page,
                                              input longint unsigned leaf,
                                              input longint unsigned g_leaf,
+                                             input bit global_entry,
                                              input longint unsigned accept_cycle);
     longint unsigned horizon;
     int asid;
@@ -350,8 +351,8 @@ package tb_pkg;
     foreach (done_commands[i]) begin
       if (done_commands[i].issue_cycle > horizon &&
           cpt_model_command_covers(done_commands[i].header, done_commands[i].first_page,
-                                   done_commands[i].last_page, stage, asid, vmid, 0, first_page,
-                                   last_page) != 0) begin
+                                   done_commands[i].last_page, stage, asid, vmid,
+                                   int'(global_entry), first_page, last_page) != 0) begin
         horizon = done_commands[i].issue_cycle;
       end
     end
@@ -385,8 +386,9 @@ package tb_pkg;
                                   stage, first_page, last_page, leaf, g_leaf) == 0) begin
       return 0;
     end
+    // A stage-1 descriptor with G set fills a global entry
     if (!range_entry_present(context_value, stage, first_page, last_page, leaf, g_leaf,
-                             accept_cycle)) begin
+                             stage != STAGE_G && perm_s1[4], accept_cycle)) begin
       return 0;
     end
     expected.tag = req.tag;

@@ -187,12 +187,10 @@ module cpt_walk_cache
   assign lookup_cleared = clear_ctx[walker_wc_lookup_ctx];
 
   // Pick: the deepest level with a match, then the lowest index at that level.
-  // The lowest match of every level is found in parallel with the level
-  // compare, and each entry then checks its own level's terms. The level
-  // vectors depend on stored levels only, so they settle while the compares
-  // run.
+  // The matches of the picked level then go through one lowest-one search.
+  // The level vectors depend on stored levels only, so they settle while the
+  // compares run.
   logic      [ LEVELS-1:0][ENTRIES-1:0] entry_at_level;
-  logic      [ LEVELS-1:0][ENTRIES-1:0] level_first;
   logic      [ LEVELS-1:0]              level_match;
   logic      [ LEVELS-1:0]              level_pick;
   logic      [ LEVELS-1:0]              deeper_match;
@@ -206,7 +204,6 @@ module cpt_walk_cache
         entry_at_level[level][i] = entry[i].level == LEVEL_W'(level);
       end
       level_match[level] = |(lookup_match & entry_at_level[level]);
-      level_first[level] = lowest_one(lookup_match & entry_at_level[level]);
     end
   end
 
@@ -222,10 +219,13 @@ module cpt_walk_cache
   assign level_pick = level_match & ~deeper_match;
 
   always_comb begin
-    lookup_select = '0;
+    logic [ENTRIES-1:0] picked_level_match;
+    picked_level_match = '0;
     for (int level = 0; level < LEVELS; level++) begin
-      lookup_select = lookup_select | (level_first[level] & {ENTRIES{!deeper_match[level]}});
+      picked_level_match = picked_level_match |
+          (lookup_match & entry_at_level[level] & {ENTRIES{level_pick[level]}});
     end
+    lookup_select = lowest_one(picked_level_match);
   end
 
   always_comb begin

@@ -1,19 +1,12 @@
 `verilator_config
 
-// Top-level inputs of units not yet built
-// The shootdown engine, the ring node and the registers will read these. Until
-// then the top ties their outputs off and leaves the inputs open.
-
-// Unit outputs for the shootdown engine, not yet built
-
-
 // The page walker's epoch output has no reader at the top, because the range
 // walker tracks bumps itself
 lint_off -rule PINCONNECTEMPTY -file "*rtl/cpt_top.sv" -match "*'walker_epoch'*"
 
 // Package parameters
-// The package holds the widths and codes of every unit, built or not, and
-// some codes (MODE_BARE, AXI_RESP_OKAY) are named for the reader only.
+// The package holds the widths and codes of every unit, and some codes
+// (MODE_BARE, AXI_RESP_OKAY) are named for the reader only.
 lint_off -rule UNUSEDPARAM -file "*rtl/cpt_pkg.sv"
 
 // Permission checks

@@ -573,9 +573,9 @@ then drained like any other owed beat.
 Budgets
 -------
 
-The targets are the customer's. ``make targets`` measures the hit latency and
-rate (see the README). The cell count will come from ``make synth``, which does
-not exist yet, and the other rows are still the plan's estimates.
+The targets are the customer's. ``make targets``, ``make targets-nested``,
+``make targets-shootdown`` and ``make targets-ring`` measure the cycle figures,
+and the README lists each measured figure with its make target.
 
 .. list-table::
    :header-rows: 1
@@ -586,8 +586,9 @@ not exist yet, and the other rows are still the plan's estimates.
      - How it is met
    * - Standard cells, SRAM excluded
      - 38,000
-     - About 33,000 estimated, with clock gates on the enabled banks and
-       context indices in the flop arrays
+     - Clock gates on the enabled banks, context indices in the flop arrays,
+       valid bits in row groups. ``make synth`` gives 38,159, so the target
+       is missed by 159 cells (doc/known_issues.rst)
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -596,11 +597,11 @@ not exist yet, and the other rows are still the plan's estimates.
      - Way 3 read at the 2 MiB row in stage 1, so 3 cycles
    * - Shootdown at one node, from the start of the command
      - 300 cycles
-     - Scan of 256 rows plus about 12, with the L1 acknowledge hidden under
-       the scan
+     - Scan of 256 rows plus a few cycles, with the L1 acknowledge hidden
+       under the scan
    * - Shootdown over 16 nodes on an otherwise idle ring
      - 5,000 cycles
-     - 16 x (about 270 + 3 flit cycles), about 4,370
+     - 16 x (about 270 + 3 flit cycles)
    * - Reads per nested walk, random accesses in 1 GiB
      - 8
      - Walk caches, 2.97 measured by ``make targets-nested``
@@ -608,13 +609,92 @@ not exist yet, and the other rows are still the plan's estimates.
 A command that finds the engine busy also waits for the command in progress.
 That wait is reported as its own figure and is not part of the 300 cycles.
 
-The cell estimate by unit is range TLB 9,500, page TLB 5,000, walk caches
-5,000, page walker and AXI master 4,000, front end 3,500, ring node and
-registers 2,700, shootdown engine 2,000 and range walker 1,500. About 13,000 of
-the roughly 15,600 flops are in enabled banks, and ASAP7 has no enable flop.
-Without clock gates each enabled bit would cost a mux-class cell and the total
-would pass 45,000. Every enabled bank wider than a few bits is therefore
-written through ``cpt_clock_gate``, and the layout configuration must allow
-the clock-gate cells, which the stock ASAP7 flow marks as don't-use. Synthesis
-should be run as soon as the range TLB exists, because it is the largest
-unit.
+About 11,000 of the 13,800 flops are in enabled banks, and ASAP7 has no enable
+flop, so each enabled bit without a clock gate would cost a mux-class cell.
+Every enabled bank wider than a few bits is therefore written through
+``cpt_clock_gate``, and the layout configuration allows the clock-gate cells,
+which the stock ASAP7 flow marks as don't-use.
+
+Cells by unit
+~~~~~~~~~~~~~
+
+The flat ``make synth`` run is the figure of record: 38,159 cells. The table
+splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
+below kept, which gives 39,501 cells in all, because synthesis cannot optimize
+across the kept borders. The budget column shares out the 38,000 with a margin
+for those borders. The first column of figures is the same kept run on the
+design before the area work, at the default synthesis effort, and the second
+is the current design at the high effort that ``make synth`` now uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - Unit (modules)
+     - Budget
+     - Before
+     - Now
+   * - Range TLB (``cpt_range_tlb``, ``cpt_plru_tree``)
+     - 9,600
+     - 10,712
+     - 9,438
+   * - Range walker (``cpt_range_walker``)
+     - 2,100
+     - 2,544
+     - 2,302
+   * - Shootdown engine (``cpt_shootdown``)
+     - 800
+     - 766
+     - 677
+   * - Page TLB (``cpt_page_tlb`` and its two ``cpt_page_tlb_valid``)
+     - 3,900
+     - 6,814
+     - 3,013
+   * - Page TLB invalidation (``cpt_page_tlb_inv`` with its match units)
+     - 1,200
+     - 1,329
+     - 1,046
+   * - 1 GiB array (``cpt_giga_array``)
+     - 1,900
+     - 2,657
+     - 1,563
+   * - Stage-1 walk cache (``cpt_walk_cache``)
+     - 2,700
+     - 3,990
+     - 3,286
+   * - G-stage walk cache (``cpt_walk_cache``)
+     - 2,700
+     - 4,221
+     - 3,603
+   * - Page walker (``cpt_page_walker``)
+     - 3,500
+     - 3,924
+     - 3,430
+   * - Walk step (``cpt_walk_step``)
+     - 800
+     - 821
+     - 661
+   * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
+     - 700
+     - 736
+     - 711
+   * - Lookup front end (``cpt_lookup``)
+     - 4,200
+     - 5,312
+     - 4,739
+   * - Context table (``cpt_context_table``)
+     - 1,500
+     - 2,168
+     - 1,240
+   * - Ring node (``cpt_ring_node``, ``cpt_ring_rx``)
+     - 2,900
+     - 3,069
+     - 2,804
+   * - Register block (``cpt_regs``)
+     - 1,000
+     - 1,070
+     - 956
+
+The walk caches, the lookup, the range walker and the AXI master with the
+fill queue are still over their budgets, and doc/known_issues.rst says what a
+further saving in each would take.

@@ -609,8 +609,9 @@ and the README lists each measured figure with its make target.
 A command that finds the engine busy also waits for the command in progress.
 That wait is reported as its own figure and is not part of the 300 cycles.
 
-About 11,000 of the 13,800 flops are in enabled banks, and ASAP7 has no enable
-flop, so each enabled bit without a clock gate would cost a mux-class cell.
+Most of the 13,800 flops sit in enabled banks (entries, slots, valid-bit
+groups), and ASAP7 has no enable flop, so each enabled bit without a clock gate
+would cost a mux-class cell.
 Every enabled bank wider than a few bits is therefore written through
 ``cpt_clock_gate``, and the layout configuration allows the clock-gate cells,
 which the stock ASAP7 flow marks as don't-use.

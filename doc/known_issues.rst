@@ -9,9 +9,9 @@ Targets missed
 - The cell target is missed. ``make synth`` (slow corner, RVT) gives 38,159 standard cells for the whole block against 38,000. The largest items are the range TLB (about 9,700, with 4,320 entry flops and 64 comparators), the two walk caches (about 7,300 together), and the lookup slots. Two measured savings are already in (the sampled context copy in the front end and the walk caches' duplicate-check comparators, about 5,000 cells together). The next candidates are one walk cache shared by both stages (about 2,500, with the reads-per-walk figure to be measured again) and the range TLB's offsets and permissions in a register file (about 2,400, at one more cycle per range hit).
 - The clock is not met before layout. ``make synth`` reports 131 endpoints that miss 1,739 ps in its static report without buffering, by up to 43.0 ps, and its own layout estimate meets the clock with 7 ps to spare. There are 71 in the page walker: the walk caches' valid bits and entry clock-gate enables, reached from the read return through the walk select, the PTE checks and the fill strobe, and the stage-1 cache's result register, reached from the probe's walk select through the compare and pick. The other 60 are the ring node's command queue, written from the register block's base-plus-length add (37 ps short). Small RTL changes in any unit move these figures by tens of picoseconds either way, because synthesis trades area for the slack it sees across the block. The last routed layout of ``make pnr`` met the clock at both corners (README), because the router's repairs (resizing, rebuilt logic cones and clock skew) recovered the paths that synthesis reported short at that time.
 - The front end's ``cpt_lookup`` measures 4,781 cells in ``make synth SYNTH_KEEP="..."`` with every unit kept, against the 4,200 it was given of the block's cell budget (``cpt_context_table`` measures 1,312 against 1,500). Measured by removing each part from a scratch copy, the largest remaining items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900), the 332-bit snapshot with its change compare (about 440 for the compare) and the clearing of faulted fields at the ports (about 160). Each is needed by the interface or by the per-slot permission check, so no further saving was found without a change of behaviour.
-- The register block measures 1,019 cells in ``make synth SYNTH_KEEP="cpt_ring_node cpt_ring_rx cpt_regs"`` against its budget of 1,000, and the ring node with its receive buffer 2,849 against 2,900 with the fairness rules. Earlier runs of the same RTL gave 987 to 1,000 for the register block. Its conversion of base and length to the last page, written straight into the ring node's queue, is the slowest path of both units: 37 ps short in the flat ``make synth`` and 50 ps short in that kept run. Registering the sum in the APB setup phase would give it a cycle, for about 40 cells, and was not done.
-- The walk caches miss their unit budget of 2,700 cells each in ``make synth`` with the walker's five modules kept (``SYNTH_KEEP``): 3,398 for the stage-1 cache and 3,884 for the G-stage cache. Both still store every tag at the widest prefix their levels need (the stage-1 cache only drops the bits below level 1). Tags as wide as each level's prefix need entries set aside per level, which changes what the caches hold and how they replace, so it needs a design review and a new reads-per-walk measurement, and it was not done. The AXI master and fill queue (421 and 297) are 18 cells over their joint budget of 700 in the same run. In the flat run the walker's event path (read return, walk select, PTE checks and walk-cache fill strobe) misses the clock, as listed above.
-- The range TLB and the range walker are over their unit cell budgets in the kept run (``make synth SYNTH_KEEP="cpt_range_tlb cpt_range_walker cpt_shootdown"``): 9,690 to 9,890 cells against 9,600 and 2,170 to 2,450 against 2,100, over several runs whose RTL differed in other units only or in small ways, because synthesis trades area for the slack it sees. Most of the range TLB is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. The range TLB's stage-1 path (key register, comparators, select) has little margin in the static report, from 8 ps short to 55 ps to spare between runs.
+- The register block's conversion of base and length to the last page, written straight into the ring node's queue, is the slowest path of the ring node and the register block: 37 ps short in the flat ``make synth``. Registering the sum in the APB setup phase would give it a cycle, for about 40 cells, and was not done. Both units are within their cell budgets in the kept run of doc/architecture.rst (956 and 2,804 cells).
+- The walk caches miss their unit budget of 2,700 cells each in ``make synth`` with every unit kept (``SYNTH_KEEP``, the table in doc/architecture.rst): 3,286 for the stage-1 cache and 3,603 for the G-stage cache. Both still store every tag at the widest prefix their levels need (the stage-1 cache only drops the bits below level 1). Tags as wide as each level's prefix need entries set aside per level, which changes what the caches hold and how they replace, so it needs a design review and a new reads-per-walk measurement, and it was not done. The AXI master and fill queue (413 and 298) are 11 cells over their joint budget of 700 in the same run. In the flat run the walker's event path (read return, walk select, PTE checks and walk-cache fill strobe) misses the clock, as listed above.
+- The range walker is over its unit cell budget: 2,302 cells against 2,100 with every unit kept (doc/architecture.rst), where the range TLB measures 9,438 against 9,600. With only the range units kept (``make synth SYNTH_KEEP="cpt_range_tlb cpt_range_walker cpt_shootdown"``) the range TLB measured 9,690 to 9,890 and the walker 2,170 to 2,450, over several runs whose RTL differed in other units only or in small ways, because synthesis trades area for the slack it sees. Most of the range TLB is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. The range TLB's stage-1 path (key register, comparators, select) has little margin in the static report, from 8 ps short to 55 ps to spare between runs.
 
 Features and checks not done
 ----------------------------

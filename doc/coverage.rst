@@ -55,6 +55,12 @@ The figures below were measured by ``make coverage`` in a CI run (``bash
 .ci/run``) on a clean clone of commit 60fe887: 11 builds and 50 runs, every one
 of which passed. All 20 cover points of the checkers were hit.
 
+The latest run of ``make coverage``, on commit 04cd2e2 with the range tests and
+the replays, built 11 testbenches and ran 64 runs, every one of which passed.
+It gave 100.0% of lines (587 of 587) and 99.5% of branches (618 of 621). The
+three branches not taken are in ``cpt_range_walker.sv``, and all 23 cover points
+were hit. The table gives the per-file figures of the earlier run.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30

@@ -31,7 +31,6 @@ Weaknesses found by review and tests
 - Purge-marker numbers wrap at 16 bits, which could repeat a number only after 65,536 markers while an older one is still on the ring. No test covers it. The resend interval of 65,536 cycles (TIMEOUT 0) assumes a marker's round trip is shorter, about 29,000 cycles at worst by estimate.
 - No directed test holds a 1 GiB fill in the walker's fill queue across a context change (review finding FE-1). The context table relies on such a fill never meeting a new snapshot, and its checker asserts this in every test, but only the random context switches reach the case.
 - The top-level testbench's L1-invalidate monitor credits an invalidate to the lowest-numbered open command whose widened L1 span matches. When two open commands widen to the same span (an INV_RANGE from the queue and a fence in the same 512 GiB region), a fence can be reported as completed before its own invalidate. ``shootdown_random`` seeds 1 and 2 failed this way at intermediate commits of the walker's timing changes (a488289 and ffa4f41) and pass on the current design, so the ambiguity is latent and the monitor is not yet fixed.
-- The top-level range tests (``range_random``, ``range_errors``, ``range_top``, ``range_vsg``, ``range_node_perm``, ``range_contexts``, ``range_targets``) pass in both simulators, but they have not yet been run in the coverage build of ``make coverage``.
 - The top-level check of range hits allows a hit from any descriptor of a leaf node that was read after the last completed command covering it was issued, not only from the descriptor that the search used, and it accepts a hit from a command still in flight. A range entry that wrongly survives a command is therefore caught only where no later search read its leaf before the lookup, which the directed tests ``range_top`` and ``range_vsg`` arrange.
 - The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.
 - The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each, which is most of the time of ``make test``.

@@ -34,8 +34,12 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
 
-# Wall-clock limit, in seconds, of one build or one run
+# Wall-clock limits, in seconds, of one run and of one Verilator build. The
+# top-level testbench's build compiles one large C++ file on one core, which
+# takes longer than 900 s when every other build and run of make test shares
+# the machine.
 RUN_LIMIT := 900
+BUILD_LIMIT := 1800
 
 .PHONY: ci check-tools lint test test-runs elab mutants targets targets-ring model FORCE
 
@@ -135,7 +139,7 @@ endef
 $(VL_DIR)/unit.%.status: FORCE
 	@mkdir -p $(@D)
 	@if [ ! -f dv/unit/$*/tb.f ]; then echo "missing dv/unit/$*/tb.f" >$@; \
-	elif timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f dv/unit/$*/tb.f --top-module tb_$* \
+	elif timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f dv/unit/$*/tb.f --top-module tb_$* \
 	  -Mdir $(VL_DIR)/unit.$* -o sim >$(VL_DIR)/unit.$*.log 2>&1; then echo ok >$@; \
 	else echo "build failed, see $(VL_DIR)/unit.$*.log" >$@; fi
 
@@ -147,7 +151,7 @@ $(VL_DIR)/top.status: FORCE
 	  cc $(MODEL_CFLAGS) -c -o $(VL_DIR)/model/$$(basename $$c .c).o $$c || exit 1; \
 	done) >$(VL_DIR)/model.log 2>&1; then echo "model build failed, see $(VL_DIR)/model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(TOP_TB_LIST) >$(VL_DIR)/tb_top.f || true; \
-	  timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_top.f \
+	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_top.f \
 	  $$(ls $(CURDIR)/$(VL_DIR)/model/*.o 2>/dev/null) \
 	  $$(grep -E '\.(cc|cpp)[[:space:]]*$$' $(TOP_TB_LIST) | sed 's|^|$(CURDIR)/|') \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_top \
@@ -162,7 +166,7 @@ $(VL_DIR)/ring16.status: FORCE
 	  cc $(MODEL_CFLAGS) -c -o $(VL_DIR)/ring16-model/$$(basename $$c .c).o $$c || exit 1; \
 	done) >$(VL_DIR)/ring16-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/ring16-model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(RING_TB_LIST) >$(VL_DIR)/tb_ring16.f || true; \
-	  timeout $(RUN_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_ring16.f \
+	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_ring16.f \
 	  $$(ls $(CURDIR)/$(VL_DIR)/ring16-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_ring16 \
 	  -Mdir $(VL_DIR)/ring16 -o sim >$(VL_DIR)/ring16.log 2>&1; }; then echo "build failed, see $(VL_DIR)/ring16.log" >$@; \
@@ -285,7 +289,7 @@ COVERAGE_TARGET := 90
 .PHONY: coverage
 
 coverage:
-	@BUILD_DIR=$(COVERAGE_DIR) JOBS=$(NPROC) RUN_LIMIT=$(RUN_LIMIT) TARGET=$(COVERAGE_TARGET) \
+	@BUILD_DIR=$(COVERAGE_DIR) JOBS=$(NPROC) RUN_LIMIT=$(RUN_LIMIT) BUILD_LIMIT=$(BUILD_LIMIT) TARGET=$(COVERAGE_TARGET) \
 	  RUNS='$(addprefix unit.,$(UNITS)) $(TOP_RUNS) $(RING_RUNS)' \
 	  VERILATOR_BUILD='$(COVERAGE_BUILD)' RUN_OPTS='$(call VERILATOR_RUN_OPTS,$$seed)' \
 	  TESTS_LIST=$(TESTS_LIST) TOP_TB_LIST=$(TOP_TB_LIST) RING_LIST=$(RING_LIST) \

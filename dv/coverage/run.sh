@@ -8,8 +8,9 @@ cd "$(dirname "$0")/../.."
 BUILD_DIR=${BUILD_DIR:-build/coverage}
 JOBS=${JOBS:-$(nproc)}
 RUN_LIMIT=${RUN_LIMIT:-900}
+BUILD_LIMIT=${BUILD_LIMIT:-1800}
 MODEL_CFLAGS=${MODEL_CFLAGS:-}
-export BUILD_DIR RUN_LIMIT VERILATOR_BUILD RUN_OPTS TESTS_LIST TOP_TB_LIST RING_LIST RING_TB_LIST \
+export BUILD_DIR RUN_LIMIT BUILD_LIMIT VERILATOR_BUILD RUN_OPTS TESTS_LIST TOP_TB_LIST RING_LIST RING_TB_LIST \
   MODEL_CFLAGS
 
 command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage is not on PATH" >&2; exit 1; }
@@ -30,7 +31,7 @@ build() {
       echo "missing dv/unit/$unit/tb.f" >"$status"
       return
     fi
-    if timeout "$RUN_LIMIT" "${verilator[@]}" -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
+    if timeout "$BUILD_LIMIT" "${verilator[@]}" -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
       -Mdir "$dir" -o sim >"$log" 2>&1; then
       echo ok >"$status"
     else
@@ -63,7 +64,7 @@ build() {
   local extra=()
   mapfile -t extra < <(ls "$PWD/$dir"/model/*.o 2>/dev/null;
     grep -E '\.(cc|cpp)[[:space:]]*$' "$list" | sed "s|^|$PWD/|")
-  if timeout "$RUN_LIMIT" "${verilator[@]}" -f "$dir/$top.f" "${extra[@]}" \
+  if timeout "$BUILD_LIMIT" "${verilator[@]}" -f "$dir/$top.f" "${extra[@]}" \
     -CFLAGS "-I$PWD/dv/model" --top-module "$top" -Mdir "$dir" -o sim >>"$log" 2>&1; then
     echo ok >"$status"
   else

@@ -1,0 +1,514 @@
+// Persist-ordering controller egress
+//
+// A pick from the slot table is taken when a write tracker is free. Forwarded
+// writes go to a small AW queue and a W job queue, and the W side reads the
+// data buffer one beat per cycle through a two-entry output queue, so the
+// one-cycle read latency never leaves a bubble between writes. Local answers
+// (malformed, or discarded in hold) take a tracker that is already done with
+// SLVERR. Trackers sit in a ring in issue order: a downstream B goes to the
+// oldest outstanding tracker of its ID, and the upstream B takes the oldest
+// done tracker that is first of its ID. A watchdog ages the oldest outstanding
+// tracker against TIMEOUT.
+
+module cpt_persist_egress
+  import cpt_persist_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             slots_egress_pick_valid,
+    input  logic         [      PSLOT_W-1:0] slots_egress_pick_slot,
+    input  pslot_write_t                     slots_egress_pick_write,
+    input  logic                             slots_egress_pick_local,
+    output logic                             egress_slots_issued_valid,
+    output logic         [      PSLOT_W-1:0] egress_slots_issued_slot,
+    output logic                             egress_slots_freed_valid,
+    output logic         [      PSLOT_W-1:0] egress_slots_freed_slot,
+    output logic                             egress_buffer_read_valid,
+    output logic         [BUFFER_ADDR_W-1:0] egress_buffer_read_addr,
+    input  logic         [ BEAT_STORE_W-1:0] buffer_egress_read_data,
+    output logic                             mem_awvalid,
+    input  logic                             mem_awready,
+    output paxi_aw_t                         mem_aw,
+    output logic                             mem_wvalid,
+    input  logic                             mem_wready,
+    output paxi_w_t                          mem_w,
+    input  logic                             mem_bvalid,
+    output logic                             mem_bready,
+    input  paxi_b_t                          mem_b,
+    output logic                             l2_bvalid,
+    input  logic                             l2_bready,
+    output paxi_b_t                          l2_b,
+    output logic                             egress_epoch_b_valid,
+    output logic         [    PAXI_ID_W-1:0] egress_epoch_b_id,
+    output logic         [     PEPOCH_W-1:0] egress_epoch_b_epoch,
+    output logic                             egress_epoch_b_persistent,
+    output resp_e                            egress_epoch_b_resp,
+    output logic                             egress_epoch_local_valid,
+    output logic         [     PEPOCH_W-1:0] egress_epoch_local_epoch,
+    output logic                             egress_epoch_expiry_valid,
+    output logic         [    PAXI_ID_W-1:0] egress_epoch_expiry_id,
+    output logic         [     PEPOCH_W-1:0] egress_epoch_expiry_epoch,
+    input  logic         [    TIMEOUT_W-1:0] regs_egress_timeout,
+    output logic                             egress_regs_timeout,
+    output logic                             egress_regs_discarded,
+    output logic                             egress_regs_bus_error
+);
+
+  localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned AW_PTR_W = 1;
+  localparam int unsigned JOB_DEPTH = 4;
+  localparam int unsigned JOB_PTR_W = 2;
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_PTR_W = 1;
+  localparam int unsigned RING_W = TRACKER_W + 1;
+
+  // One forwarded write waiting for its W beats
+  typedef struct packed {
+    logic [PSLOT_W-1:0] slot;
+    logic [BEAT_W-1:0]  len;
+  } job_t;
+
+  // One beat read from the buffer, waiting for WREADY
+  typedef struct packed {
+    logic [BEAT_STORE_W-1:0] beat;
+    logic                    last;
+    logic [PSLOT_W-1:0]      slot;
+  } out_beat_t;
+
+  // One write tracker
+  typedef struct packed {
+    logic [PAXI_ID_W-1:0] id;
+    logic [PEPOCH_W-1:0]  epoch;
+    logic                 persistent;
+    logic                 local_answer;
+    resp_e                resp;
+  } tracker_t;
+
+  // Oldest set bit of a ring whose oldest position is head
+  function automatic logic [TRACKER_W-1:0] oldest(input logic [NUM_TRACKERS-1:0] candidates,
+                                                  input logic [TRACKER_W-1:0] head);
+    logic [NUM_TRACKERS-1:0] upper;
+    logic [TRACKER_W-1:0] index;
+    upper = candidates & ({NUM_TRACKERS{1'b1}} << head);
+    index = '0;
+    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
+      if (candidates[t]) begin
+        index = TRACKER_W'(t);
+      end
+    end
+    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
+      if (upper[t]) begin
+        index = TRACKER_W'(t);
+      end
+    end
+    return index;
+  endfunction
+
+  logic take;
+  logic take_forward;
+  logic take_local;
+  logic tracker_space;
+  logic [RING_W-1:0] tracker_used;
+
+  paxi_aw_t aw_q[AW_DEPTH];
+  logic [AW_PTR_W-1:0] aw_head_q;
+  logic [AW_PTR_W-1:0] aw_tail_q;
+  logic [AW_PTR_W:0] aw_count_q;
+  logic aw_fire;
+
+  job_t job_q[JOB_DEPTH];
+  logic [JOB_PTR_W-1:0] job_head_q;
+  logic [JOB_PTR_W-1:0] job_tail_q;
+  logic [JOB_PTR_W:0] job_count_q;
+  job_t job_head;
+  logic job_pop;
+
+  logic [BEAT_W-1:0] read_beat_q;
+  logic read_last;
+  logic read_fire;
+  logic read_pending_q;
+  logic read_last_q;
+  logic [PSLOT_W-1:0] read_slot_q;
+
+  out_beat_t out_q[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_head_q;
+  logic [OUT_PTR_W-1:0] out_tail_q;
+  logic [OUT_PTR_W+1-1:0] out_count_q;
+  out_beat_t out_head;
+  logic w_fire;
+
+  tracker_t tracker_q[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] valid_q;
+  logic [NUM_TRACKERS-1:0] done_q;
+  logic [NUM_TRACKERS-1:0] first_q;
+  logic [RING_W-1:0] ring_head_q;
+  logic [RING_W-1:0] ring_tail_q;
+  logic [TRACKER_W-1:0] alloc_index;
+  tracker_t alloc_tracker;
+  logic [NUM_TRACKERS-1:0] alloc_id_match;
+
+  logic b_fire;
+  logic [NUM_TRACKERS-1:0] b_candidates;
+  logic b_found;
+  logic [TRACKER_W-1:0] b_index;
+  logic b_stage_valid_q;
+  logic [PAXI_ID_W-1:0] b_stage_id_q;
+  logic [PEPOCH_W-1:0] b_stage_epoch_q;
+  logic b_stage_persistent_q;
+  resp_e b_stage_resp_q;
+
+  logic [NUM_TRACKERS-1:0] up_candidates;
+  logic up_found;
+  logic [TRACKER_W-1:0] up_index;
+  logic up_load;
+  logic up_valid_q;
+  paxi_b_t up_b_q;
+  logic refresh_valid_q;
+  logic [PAXI_ID_W-1:0] refresh_id_q;
+  logic [NUM_TRACKERS-1:0] refresh_candidates;
+  logic refresh_found;
+  logic [TRACKER_W-1:0] refresh_index;
+
+  logic [NUM_TRACKERS-1:0] watch_candidates;
+  logic watch_found;
+  logic [TRACKER_W-1:0] watch_index;
+  logic watch_same;
+  logic [TIMEOUT_W-1:0] watch_age;
+  logic watch_expire;
+  logic watch_have_q;
+  logic [TRACKER_W-1:0] watch_index_q;
+  logic [TIMEOUT_W-1:0] watch_age_q;
+  logic watch_fired_q;
+  logic expiry_valid_q;
+  logic [PAXI_ID_W-1:0] expiry_id_q;
+  logic [PEPOCH_W-1:0] expiry_epoch_q;
+  logic expiry_persistent_q;
+
+  // Pick take
+  assign tracker_used = ring_tail_q - ring_head_q;
+  assign tracker_space = tracker_used != RING_W'(NUM_TRACKERS);
+  assign take = slots_egress_pick_valid && tracker_space
+      && (slots_egress_pick_local
+          || (aw_count_q != (AW_PTR_W + 1)'(AW_DEPTH) && job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH)));
+  assign take_forward = take && !slots_egress_pick_local;
+  assign take_local = take && slots_egress_pick_local;
+
+  assign egress_slots_issued_valid = take;
+  assign egress_slots_issued_slot = slots_egress_pick_slot;
+
+  assign egress_epoch_local_valid = take_local && slots_egress_pick_write.persistent;
+  assign egress_epoch_local_epoch = slots_egress_pick_write.epoch;
+  assign egress_regs_discarded = take_local;
+
+  // Downstream AW queue
+  assign mem_awvalid = aw_count_q != '0;
+  assign mem_aw = aw_q[aw_head_q];
+  assign aw_fire = mem_awvalid && mem_awready;
+
+  always_ff @(posedge clk) begin
+    if (take_forward) begin
+      aw_q[aw_tail_q] <= slots_egress_pick_write.aw;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_head_q  <= '0;
+      aw_tail_q  <= '0;
+      aw_count_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_head_q <= aw_head_q + 1'b1;
+      end
+      if (take_forward) begin
+        aw_tail_q <= aw_tail_q + 1'b1;
+      end
+      if (take_forward != aw_fire) begin
+        aw_count_q <= take_forward ? aw_count_q + 1'b1 : aw_count_q - 1'b1;
+      end
+    end
+  end
+
+  // W job queue
+  assign job_head = job_q[job_head_q];
+
+  always_ff @(posedge clk) begin
+    if (take_forward) begin
+      job_q[job_tail_q] <= '{
+          slot: slots_egress_pick_slot,
+          len: slots_egress_pick_write.aw.len[BEAT_W-1:0]
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_head_q  <= '0;
+      job_tail_q  <= '0;
+      job_count_q <= '0;
+    end else begin
+      if (job_pop) begin
+        job_head_q <= job_head_q + 1'b1;
+      end
+      if (take_forward) begin
+        job_tail_q <= job_tail_q + 1'b1;
+      end
+      if (take_forward != job_pop) begin
+        job_count_q <= take_forward ? job_count_q + 1'b1 : job_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Buffer reads, one beat per cycle while the output queue has room
+  assign w_fire = mem_wvalid && mem_wready;
+  assign read_fire = job_count_q != '0
+      && ((out_count_q + (OUT_PTR_W + 1)'(read_pending_q)) < (OUT_PTR_W + 1)'(OUT_DEPTH) || w_fire);
+  assign read_last = read_beat_q == job_head.len;
+  assign job_pop = read_fire && read_last;
+
+  assign egress_buffer_read_valid = read_fire;
+  assign egress_buffer_read_addr = {job_head.slot, read_beat_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_beat_q    <= '0;
+      read_pending_q <= 1'b0;
+      read_last_q    <= 1'b0;
+      read_slot_q    <= '0;
+    end else begin
+      read_pending_q <= read_fire;
+      if (read_fire) begin
+        read_beat_q <= read_last ? '0 : read_beat_q + 1'b1;
+        read_last_q <= read_last;
+        read_slot_q <= job_head.slot;
+      end
+    end
+  end
+
+  // Output beats, the last one frees its slot
+  assign out_head = out_q[out_head_q];
+  assign mem_wvalid = out_count_q != '0;
+  assign mem_w = '{
+          data: out_head.beat[BEAT_STORE_W-1:PAXI_STRB_W],
+          strb: out_head.beat[PAXI_STRB_W-1:0],
+          last: out_head.last
+      };
+
+  always_ff @(posedge clk) begin
+    if (read_pending_q) begin
+      out_q[out_tail_q] <= '{
+          beat: buffer_egress_read_data,
+          last: read_last_q,
+          slot: read_slot_q
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (w_fire) begin
+        out_head_q <= out_head_q + 1'b1;
+      end
+      if (read_pending_q) begin
+        out_tail_q <= out_tail_q + 1'b1;
+      end
+      if (read_pending_q != w_fire) begin
+        out_count_q <= read_pending_q ? out_count_q + 1'b1 : out_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign egress_slots_freed_valid = w_fire && out_head.last;
+  assign egress_slots_freed_slot = out_head.slot;
+
+  // Tracker allocation in issue order
+  assign alloc_index = ring_tail_q[TRACKER_W-1:0];
+
+  always_comb begin
+    alloc_tracker.id = slots_egress_pick_write.aw.id;
+    alloc_tracker.epoch = slots_egress_pick_write.epoch;
+    alloc_tracker.persistent = slots_egress_pick_write.persistent;
+    alloc_tracker.local_answer = slots_egress_pick_local;
+    alloc_tracker.resp = slots_egress_pick_local ? RESP_SLVERR : RESP_OKAY;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      alloc_id_match[t] = valid_q[t] && tracker_q[t].id == slots_egress_pick_write.aw.id;
+    end
+  end
+
+  // Downstream B to the oldest outstanding tracker of its ID
+  assign mem_bready = 1'b1;
+  assign b_fire = mem_bvalid && mem_bready;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      b_candidates[t] = valid_q[t] && !done_q[t] && !tracker_q[t].local_answer
+          && tracker_q[t].id == mem_b.id;
+    end
+  end
+
+  assign b_found = |b_candidates;
+  assign b_index = oldest(b_candidates, ring_head_q[TRACKER_W-1:0]);
+
+  // Upstream B: oldest done tracker that is first of its ID
+  assign up_candidates = valid_q & done_q & first_q;
+  assign up_found = |up_candidates;
+  assign up_index = oldest(up_candidates, ring_head_q[TRACKER_W-1:0]);
+  assign up_load = up_found && (!up_valid_q || l2_bready);
+
+  // The next tracker of a freed tracker's ID becomes first one cycle later.
+  // Until then that ID has no first tracker, so nothing of it can leave.
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      refresh_candidates[t] = valid_q[t] && tracker_q[t].id == refresh_id_q;
+    end
+  end
+
+  assign refresh_found = refresh_valid_q && (|refresh_candidates);
+  assign refresh_index = oldest(refresh_candidates, ring_head_q[TRACKER_W-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        tracker_q[t] <= '0;
+      end
+      valid_q <= '0;
+      done_q  <= '0;
+      first_q <= '0;
+    end else begin
+      if (take) begin
+        tracker_q[alloc_index] <= alloc_tracker;
+        valid_q[alloc_index] <= 1'b1;
+        done_q[alloc_index] <= slots_egress_pick_local;
+        first_q[alloc_index] <= !(|alloc_id_match);
+      end
+      if (b_fire && b_found) begin
+        done_q[b_index] <= 1'b1;
+        tracker_q[b_index].resp <= mem_b.resp;
+      end
+      if (up_load) begin
+        valid_q[up_index] <= 1'b0;
+        first_q[up_index] <= 1'b0;
+      end
+      if (refresh_found) begin
+        first_q[refresh_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q <= '0;
+      ring_tail_q <= '0;
+    end else begin
+      if (ring_head_q != ring_tail_q && !valid_q[ring_head_q[TRACKER_W-1:0]]) begin
+        ring_head_q <= ring_head_q + 1'b1;
+      end
+      if (take) begin
+        ring_tail_q <= ring_tail_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refresh_valid_q <= 1'b0;
+      refresh_id_q    <= '0;
+    end else begin
+      refresh_valid_q <= up_load;
+      if (up_load) begin
+        refresh_id_q <= tracker_q[up_index].id;
+      end
+    end
+  end
+
+  // Upstream B register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_valid_q <= 1'b0;
+      up_b_q     <= '0;
+    end else if (up_load) begin
+      up_valid_q <= 1'b1;
+      up_b_q     <= '{id: tracker_q[up_index].id, resp: tracker_q[up_index].resp};
+    end else if (l2_bready) begin
+      up_valid_q <= 1'b0;
+    end
+  end
+
+  assign l2_bvalid = up_valid_q;
+  assign l2_b = up_b_q;
+
+  // B stage to the epoch unit and the error counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_stage_valid_q      <= 1'b0;
+      b_stage_id_q         <= '0;
+      b_stage_epoch_q      <= '0;
+      b_stage_persistent_q <= 1'b0;
+      b_stage_resp_q       <= RESP_OKAY;
+    end else begin
+      b_stage_valid_q <= b_fire && b_found;
+      if (b_fire && b_found) begin
+        b_stage_id_q         <= mem_b.id;
+        b_stage_epoch_q      <= tracker_q[b_index].epoch;
+        b_stage_persistent_q <= tracker_q[b_index].persistent;
+        b_stage_resp_q       <= mem_b.resp;
+      end
+    end
+  end
+
+  assign egress_epoch_b_valid = b_stage_valid_q;
+  assign egress_epoch_b_id = b_stage_id_q;
+  assign egress_epoch_b_epoch = b_stage_epoch_q;
+  assign egress_epoch_b_persistent = b_stage_persistent_q;
+  assign egress_epoch_b_resp = b_stage_resp_q;
+  assign egress_regs_bus_error = b_stage_valid_q
+      && (b_stage_resp_q == RESP_SLVERR || b_stage_resp_q == RESP_DECERR);
+
+  // Watchdog over the oldest outstanding tracker
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      watch_candidates[t] = valid_q[t] && !done_q[t] && !tracker_q[t].local_answer;
+    end
+  end
+
+  assign watch_found = |watch_candidates;
+  assign watch_index = oldest(watch_candidates, ring_head_q[TRACKER_W-1:0]);
+  assign watch_same = watch_have_q && watch_found && watch_index == watch_index_q;
+  assign watch_age = watch_same ? watch_age_q + 1'b1 : '0;
+  assign watch_expire = regs_egress_timeout != '0 && watch_found
+      && watch_age == regs_egress_timeout && !(watch_same && watch_fired_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_have_q        <= 1'b0;
+      watch_index_q       <= '0;
+      watch_age_q         <= '0;
+      watch_fired_q       <= 1'b0;
+      expiry_valid_q      <= 1'b0;
+      expiry_id_q         <= '0;
+      expiry_epoch_q      <= '0;
+      expiry_persistent_q <= 1'b0;
+    end else begin
+      watch_have_q   <= watch_found;
+      watch_index_q  <= watch_index;
+      watch_age_q    <= watch_age;
+      watch_fired_q  <= (watch_same && watch_fired_q) || watch_expire;
+      expiry_valid_q <= watch_expire;
+      if (watch_expire) begin
+        expiry_id_q         <= tracker_q[watch_index].id;
+        expiry_epoch_q      <= tracker_q[watch_index].epoch;
+        expiry_persistent_q <= tracker_q[watch_index].persistent;
+      end
+    end
+  end
+
+  assign egress_regs_timeout = expiry_valid_q;
+  assign egress_epoch_expiry_valid = expiry_valid_q && expiry_persistent_q;
+  assign egress_epoch_expiry_id = expiry_id_q;
+  assign egress_epoch_expiry_epoch = expiry_epoch_q;
+
+endmodule

@@ -1,0 +1,1054 @@
+/* Persist-ordering controller reference model */
+
+#include "cpt_persist_model.h"
+
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+/* Register map */
+#define REG_ID 0x000
+#define REG_CONTROL 0x004
+#define REG_STATUS 0x008
+#define REG_COMMAND 0x00C
+#define REG_IRQ_STATUS 0x010
+#define REG_IRQ_ENABLE 0x014
+#define REG_TIMEOUT 0x018
+#define REG_ERROR_LOG 0x01C
+#define REG_PERSIST_WRITES 0x020
+#define REG_BARRIERS 0x024
+#define REG_DISCARDED 0x028
+#define REG_ERRORS 0x02C
+#define REG_WINDOW0 0x040
+#define REG_WINDOW_LAST 0x07C
+
+#define ID_VALUE 0x504F4301u
+#define TIMEOUT_MASK 0x00FFFFFFu
+#define PAGE_MASK ((1ULL << 44) - 1)
+
+#define NUM_IDS 16
+#define NUM_SLOTS 16
+#define NUM_TRACKERS 32
+#define PORT_BARRIERS 8
+#define MAX_LIVE 512
+#define MAX_BEATS 4
+#define EPOCH_RING 256
+#define MAX_QUEUE 64
+#define MAX_MESSAGES 64
+
+enum { CONSUMER_PORT = 0, CONSUMER_DRAIN = 1 };
+
+typedef struct {
+    uint64_t seq;
+    int id;
+    uint64_t addr;
+    int len, size, burst, lock, cache, prot, qos;
+    int beats;
+    int beats_in;
+    uint64_t data[MAX_BEATS][2];
+    uint32_t strb[MAX_BEATS];
+    int persistent;
+    int malformed;
+    int discard;
+    uint64_t epoch; /* absolute; the stamp is its low four bits */
+    int issued;
+    int issue_number;
+    int beats_out;
+    int b_done;
+    int resp;
+    int expired;
+    uint64_t accept_cycle;
+    uint64_t issue_cycle;
+} write_t;
+
+typedef struct {
+    int consumer;
+    int kind;
+    int tag;
+    uint64_t epoch;
+    uint64_t accept_cycle;
+    int open;        /* holds a queue entry */
+    int answered;    /* response seen */
+    int due;         /* answer may be given */
+    int expect_error;
+    uint64_t deadline;
+    int order_strict; /* ORDER answer owed in the cycle after its handshake */
+} barrier_t;
+
+static struct {
+    uint64_t cycle;
+
+    /* registers */
+    uint32_t control;
+    uint32_t irq_status;
+    uint32_t irq_enable;
+    uint32_t timeout;
+    uint32_t error_log;
+    uint32_t window[4][4];
+    uint32_t persist_writes, barriers, discarded, errors;
+    int drain_busy, drain_done, drain_error, status_timeout;
+
+    /* epochs */
+    uint64_t e, d;
+    int close_pending;
+    int owed[EPOCH_RING];
+    int flag[EPOCH_RING];
+    int sticky[2];
+
+    /* hold */
+    int hold;
+    uint64_t failed_epoch;
+    int hold_pending;
+    uint64_t hold_pending_epoch;
+    int resume_pending;
+
+    /* writes */
+    write_t live[MAX_LIVE];
+    int live_count;
+    uint64_t next_seq;
+    int issue_count;
+
+    /* barriers */
+    barrier_t queue[MAX_QUEUE];
+    int queue_count;
+
+    /* liveness */
+    int issue_wait, answer_wait, aw_wait, w_wait, barrier_wait;
+    uint64_t last_activity;
+    uint64_t stat[CPTP_STAT_COUNT];
+
+    /* snapshot */
+    unsigned char pending_mark[MAX_LIVE];
+
+    /* messages */
+    char messages[MAX_MESSAGES][320];
+    int message_head, message_count;
+    int failures;
+} m;
+
+static char message_out[320];
+
+static int fail(const char *format, ...)
+{
+    va_list args;
+    char text[300];
+    va_start(args, format);
+    vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    if (m.message_count < MAX_MESSAGES) {
+        int slot = (m.message_head + m.message_count) % MAX_MESSAGES;
+        snprintf(m.messages[slot], sizeof m.messages[slot], "cycle %llu: %s",
+                 (unsigned long long)m.cycle, text);
+        m.message_count++;
+    }
+    m.failures++;
+    return 1;
+}
+
+const char *cptp_model_message(void)
+{
+    if (m.message_count == 0) return "";
+    strcpy(message_out, m.messages[m.message_head]);
+    m.message_head = (m.message_head + 1) % MAX_MESSAGES;
+    m.message_count--;
+    return message_out;
+}
+
+void cptp_model_reset(void)
+{
+    memset(&m, 0, sizeof m);
+}
+
+/* Helpers */
+
+static int stamp(uint64_t epoch) { return (int)(epoch & 15); }
+
+static int epoch_index(uint64_t epoch) { return (int)(epoch % EPOCH_RING); }
+
+static uint64_t page_of(uint32_t lo, uint32_t hi) { return ((uint64_t)(hi & 0xFFF) << 32) | lo; }
+
+int cptp_model_classify(uint64_t addr)
+{
+    uint64_t page = (addr >> 12) & PAGE_MASK;
+    if (!(m.control & 1)) return 0;
+    for (int i = 0; i < 4; i++) {
+        uint64_t base = page_of(m.window[i][0], m.window[i][1]);
+        uint64_t limit = page_of(m.window[i][2], m.window[i][3]);
+        if ((m.window[i][1] >> 31) && base <= page && page <= limit) return 1;
+    }
+    return 0;
+}
+
+int cptp_model_malformed(uint64_t addr, int len, int size, int burst)
+{
+    if (burst == CPTP_BURST_FIXED || burst == CPTP_BURST_RSVD) return 1;
+    if (len > 3 || size > 4) return 1;
+    if (burst == CPTP_BURST_INCR) {
+        uint64_t aligned = addr & ~((1ULL << size) - 1);
+        uint64_t last = aligned + ((uint64_t)(len + 1) << size) - 1;
+        return (last >> 6) != (addr >> 6);
+    }
+    if (len != 1 && len != 3) return 1;
+    return (addr & ((1ULL << size) - 1)) != 0;
+}
+
+static int local_answer(const write_t *w) { return w->malformed || w->discard; }
+
+/* A write whose issue or local answer is done, as the per-ID rule sees it */
+static int passed(const write_t *w)
+{
+    if (local_answer(w)) return w->beats_in == w->beats;
+    return w->issued;
+}
+
+static int id_predecessors_passed(int index)
+{
+    for (int i = 0; i < index; i++) {
+        if (m.live[i].id == m.live[index].id && !passed(&m.live[i])) return 0;
+    }
+    return 1;
+}
+
+static int oldest_of_id(int id)
+{
+    for (int i = 0; i < m.live_count; i++) {
+        if (m.live[i].id == id) return i;
+    }
+    return -1;
+}
+
+static void remove_live(int index)
+{
+    memmove(&m.live[index], &m.live[index + 1], (size_t)(m.live_count - index - 1) * sizeof(write_t));
+    m.live_count--;
+}
+
+static void remove_barrier(int index)
+{
+    memmove(&m.queue[index], &m.queue[index + 1],
+            (size_t)(m.queue_count - index - 1) * sizeof(barrier_t));
+    m.queue_count--;
+}
+
+static int port_entries_open(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.queue_count; i++) {
+        if (m.queue[i].open && m.queue[i].consumer == CONSUMER_PORT) count++;
+    }
+    return count;
+}
+
+static int entries_open(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.queue_count; i++) count += m.queue[i].open;
+    return count;
+}
+
+/* Trackers in use: lower bound counts issued writes only, upper bound also
+   every local answer that could have been given */
+static int trackers_lower(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.live_count; i++) count += m.live[i].issued;
+    return count;
+}
+
+static int trackers_upper(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.live_count; i++) count += m.live[i].issued || (local_answer(&m.live[i]) && m.live[i].beats_in == m.live[i].beats);
+    return count;
+}
+
+/* Slots in use: a forwarded write frees its slot at its last beat out, a
+   local answer at some point before its upstream B */
+static int slots_lower(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.live_count; i++) {
+        const write_t *w = &m.live[i];
+        if (local_answer(w)) count += w->beats_in < w->beats || !id_predecessors_passed(i);
+        else count += !(w->issued && w->beats_out == w->beats);
+    }
+    return count;
+}
+
+static int slots_upper(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.live_count; i++) {
+        const write_t *w = &m.live[i];
+        count += local_answer(w) || !(w->issued && w->beats_out == w->beats);
+    }
+    return count;
+}
+
+static void activity(void) { m.last_activity = m.cycle; }
+
+/* Per-cycle entry */
+
+void cptp_model_begin_cycle(uint64_t cycle)
+{
+    m.cycle = cycle;
+    m.failures = 0;
+}
+
+/* Upstream B */
+
+int cptp_model_l2_b(int id, int resp)
+{
+    int index = oldest_of_id(id);
+    write_t *w;
+    int expect;
+    activity();
+    if (index < 0) return fail("upstream B for ID %d with no write of that ID owed", id);
+    w = &m.live[index];
+    if (w->beats_in < w->beats) {
+        return fail("upstream B for ID %d (write %llu) before its last W beat was accepted", id,
+                    (unsigned long long)w->seq);
+    }
+    if (local_answer(w)) {
+        expect = CPTP_RESP_SLVERR;
+    } else if (!w->b_done) {
+        fail("upstream B for ID %d: the write owed first in the ID's order (%llu, addr %#llx, %s) %s",
+             id, (unsigned long long)w->seq, (unsigned long long)w->addr,
+             w->persistent ? "persistent" : "not persistent",
+             w->issued ? "has no downstream B yet" : "was never issued (a local answer is not allowed for it)");
+        remove_live(index);
+        return 1;
+    } else {
+        expect = w->resp;
+    }
+    if (resp != expect) {
+        fail("upstream B for ID %d (write %llu, addr %#llx, %s%s): BRESP %d, expected %d", id,
+             (unsigned long long)w->seq, (unsigned long long)w->addr,
+             w->malformed ? "malformed" : (w->discard ? "discarded in hold" : "forwarded"),
+             w->persistent ? ", persistent" : "", resp, expect);
+    }
+    remove_live(index);
+    return m.failures;
+}
+
+/* Barrier responses */
+
+static void drain_complete(int error)
+{
+    m.drain_busy = 0;
+    m.drain_done = 1;
+    m.drain_error = error;
+    m.irq_status |= CPTP_IRQ_DRAIN_DONE;
+    m.stat[CPTP_STAT_DRAINS]++;
+}
+
+int cptp_model_barrier_resp(int tag, int error)
+{
+    int found = -1;
+    barrier_t *b;
+    activity();
+    for (int i = 0; i < m.queue_count; i++) {
+        if (m.queue[i].consumer == CONSUMER_PORT && !m.queue[i].answered && m.queue[i].tag == tag) {
+            found = i;
+            break;
+        }
+    }
+    if (found < 0) return fail("barrier response with tag %d, and no barrier with that tag owes one", tag);
+    b = &m.queue[found];
+    if (b->kind == CPTP_BARRIER_ORDER) {
+        if (error) fail("ORDER barrier tag %d answered ERROR", tag);
+    } else if (!b->due) {
+        fail("DURABLE barrier tag %d (epoch %d) answered while persistent writes of its epoch or earlier are owed (D %d, E %d)",
+             tag, stamp(b->epoch), stamp(m.d), stamp(m.e));
+    } else {
+        m.stat[CPTP_STAT_DURABLE_ANSWERS]++;
+        if (b->expect_error) m.stat[CPTP_STAT_DURABLE_ERRORS]++;
+        if (error != b->expect_error) {
+            fail("DURABLE barrier tag %d (epoch %d) answered %s, expected %s", tag, stamp(b->epoch),
+                 error ? "ERROR" : "OK", b->expect_error ? "ERROR" : "OK");
+        }
+    }
+    b->answered = 1;
+    if (!b->open) remove_barrier(found);
+    return m.failures;
+}
+
+/* Downstream AW, W and B */
+
+int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
+                      int prot, int qos)
+{
+    int index = -1;
+    write_t *w;
+    activity();
+    for (int i = 0; i < m.live_count; i++) {
+        if (m.live[i].id == id && !m.live[i].issued && !local_answer(&m.live[i])) {
+            index = i;
+            break;
+        }
+    }
+    if (index < 0) {
+        return fail("downstream AW ID %d addr %#llx: no accepted write of that ID is owed downstream",
+                    id, (unsigned long long)addr);
+    }
+    w = &m.live[index];
+    if (w->addr != addr || w->len != len || w->size != size || w->burst != burst || w->lock != lock ||
+        w->cache != cache || w->prot != prot || w->qos != qos) {
+        fail("downstream AW ID %d: addr %#llx len %d size %d burst %d lock %d cache %d prot %d qos %d, expected the next write of the ID: addr %#llx len %d size %d burst %d lock %d cache %d prot %d qos %d",
+             id, (unsigned long long)addr, len, size, burst, lock, cache, prot, qos,
+             (unsigned long long)w->addr, w->len, w->size, w->burst, w->lock, w->cache, w->prot, w->qos);
+    }
+    if (w->beats_in < w->beats) {
+        fail("downstream AW ID %d addr %#llx issued with %d of its %d W beats accepted", id,
+             (unsigned long long)addr, w->beats_in, w->beats);
+    }
+    for (int i = 0; i < index; i++) {
+        if (m.live[i].id == id && !passed(&m.live[i])) {
+            fail("downstream AW ID %d addr %#llx issued before the older write %llu of its ID was answered",
+                 id, (unsigned long long)addr, (unsigned long long)m.live[i].seq);
+        }
+    }
+    if (w->persistent) {
+        for (int i = 0; i < m.live_count; i++) {
+            write_t *o = &m.live[i];
+            if (o->persistent && !o->discard && !o->b_done && o->epoch < w->epoch) {
+                fail("persist order: write ID %d addr %#llx of epoch %d issued while persistent write ID %d addr %#llx of epoch %d has no B",
+                     id, (unsigned long long)addr, stamp(w->epoch), o->id,
+                     (unsigned long long)o->addr, stamp(o->epoch));
+                break;
+            }
+        }
+    }
+    if (trackers_lower() >= NUM_TRACKERS) {
+        fail("downstream AW issued with all %d trackers holding writes", NUM_TRACKERS);
+    }
+    w->issued = 1;
+    w->issue_number = m.issue_count++;
+    w->issue_cycle = m.cycle;
+    m.stat[CPTP_STAT_FORWARDED]++;
+    return m.failures;
+}
+
+int cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
+{
+    write_t *w = NULL;
+    int beat;
+    activity();
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *o = &m.live[i];
+        if (o->issued && o->beats_out < o->beats) {
+            if (w == NULL || o->issue_number < w->issue_number) w = o;
+        }
+    }
+    if (w == NULL) return fail("downstream W beat with no issued write owing beats");
+    beat = w->beats_out;
+    if (data_lo != w->data[beat][0] || data_hi != w->data[beat][1] || (uint32_t)strb != w->strb[beat]) {
+        fail("downstream W beat %d of ID %d addr %#llx: data %016llx%016llx strb %04x, expected %016llx%016llx strb %04x",
+             beat, w->id, (unsigned long long)w->addr, (unsigned long long)data_hi,
+             (unsigned long long)data_lo, strb, (unsigned long long)w->data[beat][1],
+             (unsigned long long)w->data[beat][0], w->strb[beat]);
+    }
+    if (last != (beat == w->beats - 1)) {
+        fail("downstream W beat %d of %d of ID %d addr %#llx: WLAST %d", beat, w->beats, w->id,
+             (unsigned long long)w->addr, last);
+    }
+    w->beats_out++;
+    return m.failures;
+}
+
+static void log_failure(const write_t *w, int cause)
+{
+    if (!(m.error_log >> 31)) {
+        m.error_log = (1u << 31) | ((uint32_t)cause << 8) | ((uint32_t)stamp(w->epoch) << 4) | (uint32_t)w->id;
+    }
+}
+
+static void enter_hold(uint64_t epoch)
+{
+    if (m.hold_pending) {
+        if (epoch < m.hold_pending_epoch) m.hold_pending_epoch = epoch;
+    } else {
+        m.hold_pending = 1;
+        m.hold_pending_epoch = epoch;
+    }
+}
+
+int cptp_model_mem_b(int id, int resp)
+{
+    write_t *w = NULL;
+    activity();
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *o = &m.live[i];
+        if (o->id == id && o->issued && !o->b_done) {
+            if (w == NULL || o->issue_number < w->issue_number) w = o;
+        }
+    }
+    if (w == NULL) return fail("downstream B for ID %d with no outstanding write of that ID", id);
+    if (w->beats_out < w->beats) {
+        fail("downstream B for ID %d before its last W beat (testbench memory fault)", id);
+    }
+    w->b_done = 1;
+    w->resp = resp;
+    if (resp >= CPTP_RESP_SLVERR) {
+        m.errors++;
+        m.stat[CPTP_STAT_ERROR_BS]++;
+    }
+    if (w->persistent) {
+        m.owed[epoch_index(w->epoch)]--;
+        if (resp >= CPTP_RESP_SLVERR) {
+            m.flag[epoch_index(w->epoch)] = 1;
+            m.irq_status |= CPTP_IRQ_WRITE_ERROR;
+            log_failure(w, resp);
+            enter_hold(w->epoch);
+        }
+    }
+    return m.failures;
+}
+
+/* Upstream AW and W */
+
+int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
+                     int prot, int qos)
+{
+    write_t *w;
+    activity();
+    if (m.live_count >= MAX_LIVE) return fail("model write table overflow");
+    if (slots_lower() >= NUM_SLOTS) {
+        fail("upstream AW ID %d addr %#llx accepted with all %d slots taken", id,
+             (unsigned long long)addr, NUM_SLOTS);
+    }
+    w = &m.live[m.live_count++];
+    memset(w, 0, sizeof *w);
+    w->seq = m.next_seq++;
+    w->id = id;
+    w->addr = addr;
+    w->len = len;
+    w->size = size;
+    w->burst = burst;
+    w->lock = lock;
+    w->cache = cache;
+    w->prot = prot;
+    w->qos = qos;
+    w->beats = len + 1;
+    w->malformed = cptp_model_malformed(addr, len, size, burst);
+    w->persistent = !w->malformed && cptp_model_classify(addr);
+    w->epoch = m.e;
+    w->accept_cycle = m.cycle;
+    m.stat[CPTP_STAT_WRITES]++;
+    if (w->malformed) {
+        m.discarded++;
+        m.irq_status |= CPTP_IRQ_MALFORMED;
+        m.stat[CPTP_STAT_MALFORMED]++;
+    }
+    if (w->persistent) {
+        m.persist_writes++;
+        m.stat[CPTP_STAT_PERSISTENT]++;
+        if (m.hold) {
+            w->discard = 1;
+            m.discarded++;
+            m.flag[epoch_index(w->epoch)] = 1;
+            m.stat[CPTP_STAT_DISCARDED]++;
+        } else {
+            m.owed[epoch_index(w->epoch)]++;
+        }
+    }
+    return m.failures;
+}
+
+int cptp_model_l2_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
+{
+    write_t *w = NULL;
+    activity();
+    for (int i = 0; i < m.live_count; i++) {
+        if (m.live[i].beats_in < m.live[i].beats) {
+            w = &m.live[i];
+            break;
+        }
+    }
+    if (w == NULL) return fail("upstream W beat accepted with no accepted write owing beats");
+    if (w->beats_in < MAX_BEATS) {
+        w->data[w->beats_in][0] = data_lo;
+        w->data[w->beats_in][1] = data_hi;
+        w->strb[w->beats_in] = (uint32_t)strb & 0xFFFF;
+    }
+    (void)last;
+    w->beats_in++;
+    return m.failures;
+}
+
+/* Barriers */
+
+static barrier_t *new_barrier(int consumer, int kind, int tag)
+{
+    barrier_t *b;
+    if (m.queue_count >= MAX_QUEUE) {
+        fail("model barrier table overflow");
+        return NULL;
+    }
+    b = &m.queue[m.queue_count++];
+    memset(b, 0, sizeof *b);
+    b->consumer = consumer;
+    b->kind = kind;
+    b->tag = tag;
+    b->epoch = m.e;
+    b->accept_cycle = m.cycle;
+    return b;
+}
+
+int cptp_model_barrier(int kind, int tag)
+{
+    barrier_t *b;
+    activity();
+    for (int i = 0; i < m.queue_count; i++) {
+        if (m.queue[i].consumer == CONSUMER_PORT && !m.queue[i].answered && m.queue[i].tag == tag) {
+            fail("testbench reused barrier tag %d while it is owed an answer", tag);
+        }
+    }
+    if (!m.hold && port_entries_open() >= PORT_BARRIERS) {
+        fail("barrier tag %d accepted with %d port entries open", tag, port_entries_open());
+    }
+    m.barriers++;
+    m.stat[CPTP_STAT_BARRIERS]++;
+    b = new_barrier(CONSUMER_PORT, kind, tag);
+    if (b == NULL) return m.failures;
+    b->order_strict = kind == CPTP_BARRIER_ORDER;
+    if (m.hold) {
+        b->due = 1;
+        b->expect_error = kind == CPTP_BARRIER_DURABLE;
+        b->deadline = m.cycle + 3;
+        b->order_strict = 1;
+    } else {
+        b->open = 1;
+        m.close_pending = 1;
+    }
+    return m.failures;
+}
+
+/* APB */
+
+static uint32_t byte_mask(int strb)
+{
+    uint32_t mask = 0;
+    for (int i = 0; i < 4; i++) {
+        if (strb & (1 << i)) mask |= 0xFFu << (8 * i);
+    }
+    return mask;
+}
+
+static int window_register(int addr) { return addr >= REG_WINDOW0 && addr <= REG_WINDOW_LAST && (addr & 3) == 0; }
+
+static int mapped(int addr)
+{
+    return (addr >= 0 && addr <= REG_ERRORS && (addr & 3) == 0) || window_register(addr);
+}
+
+static uint32_t status_value(void)
+{
+    return (uint32_t)m.hold | (uint32_t)m.drain_busy << 1 | (uint32_t)m.drain_done << 2 |
+           (uint32_t)m.drain_error << 3 | (uint32_t)m.status_timeout << 4 |
+           (uint32_t)stamp(m.e) << 8 | (uint32_t)stamp(m.d) << 12 |
+           (uint32_t)entries_open() << 16;
+}
+
+uint32_t cptp_model_register(int addr)
+{
+    switch (addr) {
+    case REG_ID: return ID_VALUE;
+    case REG_CONTROL: return m.control;
+    case REG_STATUS: return status_value();
+    case REG_COMMAND: return 0;
+    case REG_IRQ_STATUS: return m.irq_status;
+    case REG_IRQ_ENABLE: return m.irq_enable;
+    case REG_TIMEOUT: return m.timeout;
+    case REG_ERROR_LOG: return m.error_log;
+    case REG_PERSIST_WRITES: return m.persist_writes;
+    case REG_BARRIERS: return m.barriers;
+    case REG_DISCARDED: return m.discarded;
+    case REG_ERRORS: return m.errors;
+    default:
+        if (window_register(addr)) return m.window[(addr - REG_WINDOW0) >> 4][(addr >> 2) & 3];
+        return 0;
+    }
+}
+
+static int write_refused(int addr, uint32_t wdata, int strb)
+{
+    if (addr == REG_COMMAND) return (wdata & byte_mask(strb) & 2) && m.drain_busy;
+    return !mapped(addr) || addr == REG_ID || addr == REG_STATUS ||
+           (addr >= REG_PERSIST_WRITES && addr <= REG_ERRORS);
+}
+
+int cptp_model_quiet(void) { return m.cycle - m.last_activity >= CPTP_QUIET_CYCLES; }
+
+/* Checks a completed APB transfer against the registers as they stood at
+   the start of the cycle. Registers that move with traffic are compared only
+   once the block has been quiet for a while. */
+int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t rdata, int slverr)
+{
+    int expect_slverr;
+    if (write) {
+        expect_slverr = write_refused(addr, wdata, strb);
+        if (slverr != expect_slverr) {
+            fail("APB write of %#x to %#x: PSLVERR %d, expected %d", wdata, addr, slverr, expect_slverr);
+        }
+        return m.failures;
+    }
+    expect_slverr = !mapped(addr) || addr == REG_COMMAND;
+    if (slverr != expect_slverr) {
+        fail("APB read of %#x: PSLVERR %d, expected %d", addr, slverr, expect_slverr);
+    }
+    if (expect_slverr) {
+        if (addr == REG_COMMAND && rdata != 0) fail("APB read of COMMAND gave %#x, expected 0", rdata);
+        return m.failures;
+    }
+    {
+        uint32_t expect = cptp_model_register(addr);
+        uint32_t mask = 0xFFFFFFFFu;
+        int dynamic = addr == REG_STATUS || addr == REG_IRQ_STATUS || addr == REG_ERROR_LOG ||
+                      (addr >= REG_PERSIST_WRITES && addr <= REG_ERRORS);
+        if (dynamic && !cptp_model_quiet()) mask = 0;
+        if ((rdata & mask) != (expect & mask)) {
+            fail("APB read of %#x: %#010x, expected %#010x", addr, rdata, expect);
+        }
+    }
+    return m.failures;
+}
+
+/* Applies a completed APB write, after every other handshake of its cycle */
+int cptp_model_apb_write(int addr, uint32_t wdata, int strb)
+{
+    uint32_t mask = byte_mask(strb);
+    activity();
+    if (write_refused(addr, wdata, strb)) return 0;
+    switch (addr) {
+    case REG_CONTROL: m.control = (m.control & ~mask) | (wdata & mask & 1); break;
+    case REG_IRQ_ENABLE: m.irq_enable = (m.irq_enable & ~mask) | (wdata & mask & 0xF); break;
+    case REG_IRQ_STATUS: m.irq_status &= ~(wdata & mask & 0xF); break;
+    case REG_TIMEOUT: m.timeout = (m.timeout & ~mask) | (wdata & mask & TIMEOUT_MASK); break;
+    case REG_ERROR_LOG:
+        if (wdata & mask & (1u << 31)) m.error_log = 0;
+        break;
+    case REG_COMMAND: {
+        uint32_t command = wdata & mask;
+        if (command & 1) m.resume_pending = 1;
+        if (command & 2) {
+            m.barriers++;
+            m.stat[CPTP_STAT_BARRIERS]++;
+            m.drain_done = 0;
+            if (m.hold && !m.resume_pending) {
+                drain_complete(1);
+            } else {
+                barrier_t *b = new_barrier(CONSUMER_DRAIN, CPTP_BARRIER_DURABLE, -1);
+                if (b != NULL) {
+                    b->open = 1;
+                    m.drain_busy = 1;
+                    m.close_pending = 1;
+                }
+            }
+        }
+        break;
+    }
+    default:
+        if (window_register(addr)) {
+            int field = (addr >> 2) & 3;
+            uint32_t keep = (field == 0 || field == 2) ? 0xFFFFFFFFu : (field == 1 ? 0x80000FFFu : 0xFFFu);
+            uint32_t *reg = &m.window[(addr - REG_WINDOW0) >> 4][field];
+            *reg = (*reg & ~mask) | (wdata & mask & keep);
+        }
+        break;
+    }
+    return 0;
+}
+
+/* End of cycle: epoch closure, hold, D, due answers, watchdog, liveness */
+
+static void apply_hold(void)
+{
+    uint64_t failed = m.hold_pending_epoch;
+    m.hold_pending = 0;
+    if (m.hold && failed >= m.failed_epoch) return;
+    if (!m.hold) m.stat[CPTP_STAT_HOLDS]++;
+    m.hold = 1;
+    m.failed_epoch = failed;
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *w = &m.live[i];
+        if (w->persistent && !w->discard && !w->issued && w->epoch > failed) {
+            w->discard = 1;
+            m.discarded++;
+            m.owed[epoch_index(w->epoch)]--;
+            m.flag[epoch_index(w->epoch)] = 1;
+            m.stat[CPTP_STAT_DISCARDED]++;
+        }
+    }
+    for (int i = 0; i < m.queue_count; i++) {
+        barrier_t *b = &m.queue[i];
+        if (!b->open || b->epoch < failed) continue;
+        b->open = 0;
+        if (b->consumer == CONSUMER_DRAIN) {
+            drain_complete(1);
+            remove_barrier(i--);
+        } else if (b->kind == CPTP_BARRIER_DURABLE) {
+            b->due = 1;
+            b->expect_error = 1;
+            b->deadline = m.cycle + 3;
+        } else if (b->answered) {
+            remove_barrier(i--);
+        }
+    }
+}
+
+static void advance_drained(void)
+{
+    while (m.d < m.e && m.owed[epoch_index(m.d)] == 0) {
+        uint64_t passed_epoch = m.d;
+        int steps = (int)(m.e - m.d);
+        m.sticky[CONSUMER_PORT] |= m.flag[epoch_index(passed_epoch)];
+        m.sticky[CONSUMER_DRAIN] |= m.flag[epoch_index(passed_epoch)];
+        for (int i = 0; i < m.queue_count; i++) {
+            barrier_t *b = &m.queue[i];
+            if (!b->open || b->epoch != passed_epoch) continue;
+            b->open = 0;
+            if (b->consumer == CONSUMER_DRAIN) {
+                drain_complete(m.sticky[CONSUMER_DRAIN]);
+                m.sticky[CONSUMER_DRAIN] = 0;
+                remove_barrier(i--);
+            } else if (b->kind == CPTP_BARRIER_DURABLE) {
+                b->due = 1;
+                b->expect_error = m.sticky[CONSUMER_PORT];
+                m.sticky[CONSUMER_PORT] = 0;
+                b->deadline = m.cycle + 3 + 2 * (uint64_t)steps + 8;
+            } else if (b->answered) {
+                remove_barrier(i--);
+            }
+        }
+        m.flag[epoch_index(passed_epoch)] = 0;
+        m.d++;
+    }
+}
+
+static void watchdog(void)
+{
+    write_t *oldest = NULL;
+    if (m.timeout == 0) return;
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *w = &m.live[i];
+        if (w->issued && !w->b_done && (oldest == NULL || w->issue_number < oldest->issue_number)) oldest = w;
+    }
+    if (oldest == NULL || oldest->expired) return;
+    if (m.cycle - oldest->issue_cycle + 1 < m.timeout) return;
+    oldest->expired = 1;
+    m.status_timeout = 1;
+    m.irq_status |= CPTP_IRQ_TIMEOUT;
+    m.stat[CPTP_STAT_EXPIRIES]++;
+    activity();
+    if (oldest->persistent) {
+        log_failure(oldest, 1);
+        enter_hold(oldest->epoch);
+    }
+}
+
+int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_wready,
+                         int barrier_valid, int barrier_ready, int mem_awvalid, int mem_wvalid,
+                         int resp_valid, int l2_bvalid, int irq)
+{
+    int eligible = 0;
+    int answerable = 0;
+    int owing_beats = 0;
+
+    /* epoch closure, then hold and resume */
+    if (m.close_pending) {
+        m.e++;
+        m.close_pending = 0;
+    }
+    if (m.hold_pending) apply_hold();
+    if (m.resume_pending) {
+        m.resume_pending = 0;
+        m.hold = 0;
+        m.status_timeout = 0;
+    }
+    advance_drained();
+    watchdog();
+    if (m.hold_pending) apply_hold();
+    advance_drained();
+    if (m.e - m.d >= 12) fail("more than ten epochs live (D %d, E %d)", stamp(m.d), stamp(m.e));
+
+    /* barrier answers owed */
+    for (int i = 0; i < m.queue_count; i++) {
+        barrier_t *b = &m.queue[i];
+        if (b->answered || b->consumer != CONSUMER_PORT) continue;
+        if (b->order_strict && m.cycle >= b->accept_cycle + 1 && !resp_valid) {
+            fail("%s barrier tag %d accepted in cycle %llu has no answer while the response port is free",
+                 b->kind == CPTP_BARRIER_ORDER ? "ORDER" : "DURABLE", b->tag,
+                 (unsigned long long)b->accept_cycle);
+            b->answered = 1;
+            if (!b->open) remove_barrier(i--);
+            continue;
+        }
+        if (b->due && resp_valid) b->deadline++;
+        if (b->due && m.cycle > b->deadline) {
+            fail("DURABLE barrier tag %d (epoch %d) not answered within its bound after D passed its epoch",
+                 b->tag, stamp(b->epoch));
+            b->answered = 1;
+            if (!b->open) remove_barrier(i--);
+        }
+    }
+
+    /* liveness of issue, upstream B, AWREADY, WREADY, barrier_ready */
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *w = &m.live[i];
+        int predecessors = id_predecessors_passed(i);
+        if (w->beats_in < w->beats) owing_beats = 1;
+        if (!w->issued && !local_answer(w) && w->beats_in == w->beats && predecessors &&
+            (!w->persistent || w->epoch == m.d)) {
+            eligible = 1;
+        }
+        if (oldest_of_id(w->id) == i && w->beats_in == w->beats &&
+            ((local_answer(w) && trackers_lower() < NUM_TRACKERS) || w->b_done)) {
+            answerable = 1;
+        }
+    }
+    if (eligible && trackers_upper() < NUM_TRACKERS && !mem_awvalid && !mem_wvalid) {
+        if (++m.issue_wait > CPTP_ISSUE_BOUND) {
+            fail("a write eligible for issue has waited %d cycles with the downstream idle and trackers free",
+                 m.issue_wait);
+            m.issue_wait = 0;
+        }
+    } else {
+        m.issue_wait = 0;
+    }
+    if (answerable && !l2_bvalid) {
+        if (++m.answer_wait > CPTP_ANSWER_BOUND) {
+            fail("a write whose answer is due has had no upstream B for %d cycles", m.answer_wait);
+            m.answer_wait = 0;
+        }
+    } else {
+        m.answer_wait = 0;
+    }
+    if (l2_awvalid && !l2_awready && slots_upper() <= NUM_SLOTS - 2) {
+        if (++m.aw_wait > CPTP_READY_BOUND) {
+            fail("l2_awready low for %d cycles with %d slots in use", m.aw_wait, slots_upper());
+            m.aw_wait = 0;
+        }
+    } else {
+        m.aw_wait = 0;
+    }
+    if (l2_wvalid && !l2_wready && owing_beats) {
+        if (++m.w_wait > CPTP_READY_BOUND) {
+            fail("l2_wready low for %d cycles while an accepted write owes beats", m.w_wait);
+            m.w_wait = 0;
+        }
+    } else {
+        m.w_wait = 0;
+    }
+    if (barrier_valid && !barrier_ready && (m.hold || port_entries_open() < PORT_BARRIERS)) {
+        if (++m.barrier_wait > CPTP_READY_BOUND) {
+            fail("barrier_ready low for %d cycles with %d port entries open", m.barrier_wait,
+                 port_entries_open());
+            m.barrier_wait = 0;
+        }
+    } else {
+        m.barrier_wait = 0;
+    }
+
+    if (cptp_model_quiet() && irq != ((m.irq_status & m.irq_enable) != 0)) {
+        fail("irq %d, expected %d (IRQ_STATUS %#x, IRQ_ENABLE %#x)", irq,
+             (m.irq_status & m.irq_enable) != 0, m.irq_status, m.irq_enable);
+    }
+    return m.failures;
+}
+
+/* Power-fail snapshot */
+
+void cptp_model_snapshot_begin(void) { memset(m.pending_mark, 0, sizeof m.pending_mark); }
+
+void cptp_model_snapshot_pending(int issue_number)
+{
+    for (int i = 0; i < m.live_count; i++) {
+        if (m.live[i].issued && m.live[i].issue_number == issue_number) m.pending_mark[i] = 1;
+    }
+}
+
+int cptp_model_snapshot_check(void)
+{
+    uint64_t newest = 0;
+    int any = 0;
+    m.failures = 0;
+    m.stat[CPTP_STAT_SNAPSHOTS]++;
+
+    /* newest epoch with a durable persistent write still tracked */
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *w = &m.live[i];
+        int durable = w->issued && !m.pending_mark[i];
+        if (durable != (w->issued && w->b_done)) {
+            fail("snapshot: write ID %d addr %#llx is %s in memory but %s in the model", w->id,
+                 (unsigned long long)w->addr, durable ? "durable" : "pending",
+                 w->b_done ? "answered" : "unanswered");
+        }
+        if (w->persistent && durable && (!any || w->epoch > newest)) {
+            newest = w->epoch;
+            any = 1;
+        }
+    }
+    if (!any) return m.failures;
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *w = &m.live[i];
+        int durable = w->issued && !m.pending_mark[i];
+        if (w->persistent && !w->discard && w->epoch < newest && !durable) {
+            fail("snapshot: a persistent write of epoch %d is durable while write ID %d addr %#llx of earlier epoch %d is not",
+                 stamp(newest), w->id, (unsigned long long)w->addr, stamp(w->epoch));
+            break;
+        }
+    }
+    return m.failures;
+}
+
+/* Queries */
+
+int cptp_model_live_writes(void) { return m.live_count; }
+
+int cptp_model_open_barriers(void)
+{
+    int count = m.drain_busy;
+    for (int i = 0; i < m.queue_count; i++) {
+        count += m.queue[i].consumer == CONSUMER_PORT && !m.queue[i].answered;
+    }
+    return count;
+}
+
+int cptp_model_hold(void) { return m.hold; }
+int cptp_model_epoch(void) { return stamp(m.e); }
+int cptp_model_drained(void) { return stamp(m.d); }
+
+uint64_t cptp_model_stat(int which)
+{
+    if (which < 0 || which >= CPTP_STAT_COUNT) return 0;
+    return m.stat[which];
+}
+
+static const struct {
+    const char *name;
+    int offset;
+} register_names[] = {
+    {"ID", REG_ID},
+    {"CONTROL", REG_CONTROL},
+    {"STATUS", REG_STATUS},
+    {"COMMAND", REG_COMMAND},
+    {"IRQ_STATUS", REG_IRQ_STATUS},
+    {"IRQ_ENABLE", REG_IRQ_ENABLE},
+    {"TIMEOUT", REG_TIMEOUT},
+    {"ERROR_LOG", REG_ERROR_LOG},
+    {"PERSIST_WRITES", REG_PERSIST_WRITES},
+    {"BARRIERS", REG_BARRIERS},
+    {"DISCARDED", REG_DISCARDED},
+    {"ERRORS", REG_ERRORS},
+    {"WINDOW0_BASE_LO", REG_WINDOW0},
+};
+
+int cptp_model_reg_offset(const char *name)
+{
+    for (size_t i = 0; i < sizeof register_names / sizeof register_names[0]; i++) {
+        if (strcmp(name, register_names[i].name) == 0) return register_names[i].offset;
+    }
+    return -1;
+}

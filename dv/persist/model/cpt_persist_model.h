@@ -1,0 +1,103 @@
+/* Persist-ordering controller reference model, DPI-C entry points */
+
+#ifndef CPT_PERSIST_MODEL_H
+#define CPT_PERSIST_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* AXI encodings */
+enum { CPTP_BURST_FIXED = 0, CPTP_BURST_INCR = 1, CPTP_BURST_WRAP = 2, CPTP_BURST_RSVD = 3 };
+enum { CPTP_RESP_OKAY = 0, CPTP_RESP_EXOKAY = 1, CPTP_RESP_SLVERR = 2, CPTP_RESP_DECERR = 3 };
+enum { CPTP_BARRIER_ORDER = 0, CPTP_BARRIER_DURABLE = 1 };
+
+/* Interrupt bits, as IRQ_STATUS and IRQ_ENABLE hold them */
+enum {
+    CPTP_IRQ_WRITE_ERROR = 1,
+    CPTP_IRQ_TIMEOUT = 2,
+    CPTP_IRQ_DRAIN_DONE = 4,
+    CPTP_IRQ_MALFORMED = 8
+};
+
+/* Bounds, in cycles, of the liveness checks. Each is far above the
+   specification's latency, so only a stall or a hang trips it. */
+#define CPTP_ISSUE_BOUND 40
+#define CPTP_ANSWER_BOUND 40
+#define CPTP_READY_BOUND 24
+#define CPTP_QUIET_CYCLES 32
+
+void cptp_model_reset(void);
+
+/* Handshakes of one cycle. The testbench calls begin_cycle, then every
+   handshake of the cycle in the order below, then end_cycle. Each returns the
+   number of failed checks; cptp_model_message gives their text. */
+void cptp_model_begin_cycle(uint64_t cycle);
+int  cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t rdata,
+                          int slverr);
+int  cptp_model_l2_b(int id, int resp);
+int  cptp_model_barrier_resp(int tag, int error);
+int  cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
+                       int prot, int qos);
+int  cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last);
+int  cptp_model_mem_b(int id, int resp);
+int  cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
+                      int prot, int qos);
+int  cptp_model_l2_w(uint64_t data_lo, uint64_t data_hi, int strb, int last);
+int  cptp_model_barrier(int kind, int tag);
+int  cptp_model_apb_write(int addr, uint32_t wdata, int strb);
+
+/* Levels seen in the cycle, for the liveness and backpressure checks */
+int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_wready,
+                         int barrier_valid, int barrier_ready, int mem_awvalid, int mem_wvalid,
+                         int resp_valid, int l2_bvalid, int irq);
+
+/* Next queued failure text, or "" when none is left */
+const char *cptp_model_message(void);
+
+/* Power-fail snapshot. The memory lists every issued write (by its issue
+   number, counted from 0 after reset) whose B it has not yet sent; the model
+   checks that what is durable is consistent with the epochs. */
+void cptp_model_snapshot_begin(void);
+void cptp_model_snapshot_pending(int issue_number);
+int  cptp_model_snapshot_check(void);
+
+/* Queries */
+int      cptp_model_classify(uint64_t addr);   /* persistent under the current registers */
+int      cptp_model_malformed(uint64_t addr, int len, int size, int burst);
+int      cptp_model_live_writes(void);         /* accepted, no upstream B yet */
+int      cptp_model_open_barriers(void);       /* barriers with no answer yet, and the drain */
+int      cptp_model_hold(void);
+int      cptp_model_epoch(void);               /* E */
+int      cptp_model_drained(void);             /* D */
+int      cptp_model_quiet(void);
+uint32_t cptp_model_register(int addr);        /* value the model holds */
+uint64_t cptp_model_stat(int which);
+
+enum {
+    CPTP_STAT_WRITES = 0,
+    CPTP_STAT_PERSISTENT,
+    CPTP_STAT_MALFORMED,
+    CPTP_STAT_DISCARDED,
+    CPTP_STAT_FORWARDED,
+    CPTP_STAT_BARRIERS,
+    CPTP_STAT_DURABLE_ANSWERS,
+    CPTP_STAT_DURABLE_ERRORS,
+    CPTP_STAT_HOLDS,
+    CPTP_STAT_EXPIRIES,
+    CPTP_STAT_DRAINS,
+    CPTP_STAT_SNAPSHOTS,
+    CPTP_STAT_ERROR_BS,
+    CPTP_STAT_COUNT
+};
+
+/* Register offsets by the header's names */
+int cptp_model_reg_offset(const char *name);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

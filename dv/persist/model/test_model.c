@@ -1,0 +1,279 @@
+/* Self-test of the persist reference model on hand-worked cases */
+
+#include <stdio.h>
+#include <string.h>
+
+#include "cpt_persist_model.h"
+
+static int errors;
+static unsigned long long now;
+
+static int drain_messages(int show)
+{
+    int count = 0;
+    const char *text;
+    while (*(text = cptp_model_message()) != '\0') {
+        if (show) printf("  model: %s\n", text);
+        count++;
+    }
+    return count;
+}
+
+/* One cycle with only the given handshakes; levels idle */
+static void step(void)
+{
+    cptp_model_end_cycle(0, 1, 0, 1, 0, 1, 0, 0, 0, 0, 0);
+    cptp_model_begin_cycle(++now);
+}
+
+static void expect_failures(const char *name, int expected)
+{
+    int seen = drain_messages(expected == 0);
+    if ((expected == 0) != (seen == 0)) {
+        printf("FAIL %s: %d model failures, expected %s\n", name, seen, expected ? "some" : "none");
+        errors++;
+    }
+}
+
+static void start(void)
+{
+    cptp_model_reset();
+    now = 0;
+    cptp_model_begin_cycle(0);
+}
+
+static void apb(int addr, unsigned value)
+{
+    cptp_model_apb_check(1, addr, value, 0xF, 0, 0);
+    cptp_model_apb_write(addr, value, 0xF);
+    step();
+}
+
+/* Window 0 over pages 0x100 to 0x1FF, ordering on */
+static void persistent_setup(void)
+{
+    apb(0x040, 0x100);
+    apb(0x044, 0x80000000u);
+    apb(0x048, 0x1FF);
+    apb(0x04C, 0);
+    apb(0x004, 1);
+}
+
+static void write_line(int id, unsigned long long addr)
+{
+    cptp_model_l2_aw(id, addr, 3, 4, 1, 0, 0, 0, 0);
+    step();
+    for (int beat = 0; beat < 4; beat++) {
+        cptp_model_l2_w(addr + beat, ~(addr + beat), 0xFFFF, beat == 3);
+        step();
+    }
+}
+
+static void issue_line(int id, unsigned long long addr)
+{
+    cptp_model_mem_aw(id, addr, 3, 4, 1, 0, 0, 0, 0);
+    step();
+    for (int beat = 0; beat < 4; beat++) {
+        cptp_model_mem_w(addr + beat, ~(addr + beat), 0xFFFF, beat == 3);
+        step();
+    }
+}
+
+static void test_malformed(void)
+{
+    struct {
+        unsigned long long addr;
+        int len, size, burst, expect;
+    } cases[] = {
+        {0x1000, 3, 4, 1, 0}, {0x1010, 3, 4, 1, 1}, {0x1030, 0, 4, 1, 0}, {0x103F, 0, 0, 1, 0},
+        {0x103F, 1, 0, 1, 1}, {0x1000, 4, 4, 1, 1}, {0x1000, 0, 5, 1, 1}, {0x1000, 0, 0, 0, 1},
+        {0x1000, 0, 0, 3, 1}, {0x1010, 3, 4, 2, 0}, {0x1010, 2, 4, 2, 1}, {0x1008, 1, 4, 2, 1},
+        {0x1001, 1, 0, 2, 0}, {0x1003, 1, 1, 2, 1}, {0x1031, 3, 3, 1, 1}, {0x1031, 1, 3, 1, 0},
+    };
+    for (size_t i = 0; i < sizeof cases / sizeof cases[0]; i++) {
+        int seen = cptp_model_malformed(cases[i].addr, cases[i].len, cases[i].size, cases[i].burst);
+        if (seen != cases[i].expect) {
+            printf("FAIL malformed addr %#llx len %d size %d burst %d: %d\n", cases[i].addr,
+                   cases[i].len, cases[i].size, cases[i].burst, seen);
+            errors++;
+        }
+    }
+}
+
+/* Persistent A (epoch 0), ORDER, persistent B (epoch 1): B may not issue
+   before A's B */
+static void test_persist_order(int violate)
+{
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    cptp_model_barrier(0, 5);
+    step();
+    cptp_model_barrier_resp(5, 0);
+    write_line(2, 0x100040);
+    step();
+    expect_failures("order setup", 0);
+    issue_line(1, 0x100000);
+    if (violate) {
+        issue_line(2, 0x100040);
+        expect_failures("persist order violated", 1);
+        return;
+    }
+    cptp_model_mem_b(1, 0);
+    step();
+    step();
+    issue_line(2, 0x100040);
+    cptp_model_mem_b(2, 0);
+    step();
+    cptp_model_l2_b(1, 0);
+    step();
+    cptp_model_l2_b(2, 0);
+    step();
+    expect_failures("persist order kept", 0);
+}
+
+/* PR-2: DURABLE B1 closes epoch 0, X joins epoch 1, DURABLE B2 closes it,
+   B1 answers OK, X fails: B2 must answer ERROR */
+static void test_durable_status(void)
+{
+    start();
+    persistent_setup();
+    write_line(0, 0x100000);
+    cptp_model_barrier(1, 1);
+    step();
+    write_line(3, 0x100080);
+    cptp_model_barrier(1, 2);
+    step();
+    cptp_model_barrier_resp(2, 0);
+    expect_failures("durable answered early", 1);
+    issue_line(0, 0x100000);
+    cptp_model_mem_b(0, 0);
+    step();
+    cptp_model_barrier_resp(1, 0);
+    step();
+    issue_line(3, 0x100080);
+    cptp_model_mem_b(3, 2);
+    step();
+    cptp_model_l2_b(0, 0);
+    step();
+    cptp_model_l2_b(3, 2);
+    step();
+    expect_failures("durable setup", 0);
+    /* hold began at epoch 1; B2's entry was answered ERROR at hold entry */
+    cptp_model_barrier_resp(2, 0);
+    expect_failures("durable OK after failure", 1);
+    if (!cptp_model_hold()) {
+        printf("FAIL hold not entered on a persistent SLVERR\n");
+        errors++;
+    }
+}
+
+/* Same-ID upstream B order and content */
+static void test_b_order(void)
+{
+    start();
+    write_line(4, 0x2000);
+    write_line(4, 0x2040);
+    issue_line(4, 0x2000);
+    issue_line(4, 0x2040);
+    cptp_model_mem_b(4, 0);
+    step();
+    cptp_model_mem_b(4, 3);
+    step();
+    cptp_model_l2_b(4, 3);
+    expect_failures("B response swapped", 1);
+    cptp_model_l2_b(4, 3);
+    step();
+    expect_failures("second B", 0);
+
+    start();
+    write_line(6, 0x3000);
+    cptp_model_mem_aw(6, 0x3000, 3, 4, 1, 0, 0, 0, 0);
+    step();
+    cptp_model_mem_w(1, 2, 0xFFFF, 0);
+    expect_failures("data changed", 1);
+}
+
+/* Hold: a persistent write of a later epoch held in a slot is answered
+   locally and must not be forwarded */
+static void test_hold_discard(void)
+{
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    cptp_model_barrier(0, 1);
+    step();
+    cptp_model_barrier_resp(1, 0);
+    write_line(2, 0x100040);
+    write_line(7, 0x5000);
+    issue_line(1, 0x100000);
+    issue_line(7, 0x5000);
+    cptp_model_mem_b(1, 2);
+    step();
+    step();
+    cptp_model_mem_aw(2, 0x100040, 3, 4, 1, 0, 0, 0, 0);
+    expect_failures("discarded write forwarded", 1);
+
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    cptp_model_barrier(0, 1);
+    step();
+    cptp_model_barrier_resp(1, 0);
+    write_line(2, 0x100040);
+    issue_line(1, 0x100000);
+    cptp_model_mem_b(1, 2);
+    step();
+    step();
+    cptp_model_l2_b(2, 2);
+    step();
+    cptp_model_l2_b(1, 2);
+    step();
+    expect_failures("discarded write answered SLVERR", 0);
+    if (cptp_model_register(0x028) != 1 || cptp_model_register(0x02C) != 1 ||
+        (cptp_model_register(0x01C) & 0x800003FFu) != (0x80000000u | 2 << 8 | 0 << 4 | 1)) {
+        printf("FAIL hold counters: DISCARDED %u ERRORS %u ERROR_LOG %#x\n", cptp_model_register(0x028),
+               cptp_model_register(0x02C), cptp_model_register(0x01C));
+        errors++;
+    }
+}
+
+/* Snapshot: epoch 1 durable while epoch 0 is not */
+static void test_snapshot(void)
+{
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    cptp_model_barrier(0, 1);
+    step();
+    cptp_model_barrier_resp(1, 0);
+    write_line(2, 0x100040);
+    issue_line(1, 0x100000);
+    cptp_model_snapshot_begin();
+    cptp_model_snapshot_pending(0);
+    cptp_model_snapshot_check();
+    expect_failures("snapshot consistent", 0);
+    cptp_model_mem_b(1, 0);
+    step();
+    cptp_model_snapshot_begin();
+    cptp_model_snapshot_pending(0);
+    cptp_model_snapshot_check();
+    expect_failures("snapshot disagrees with B", 1);
+}
+
+int main(void)
+{
+    test_malformed();
+    test_persist_order(0);
+    test_persist_order(1);
+    test_durable_status();
+    test_b_order();
+    test_hold_discard();
+    test_snapshot();
+    if (errors) {
+        printf("model self-test: %d failures\n", errors);
+        return 1;
+    }
+    printf("model self-test passed\n");
+    return 0;
+}

@@ -7,24 +7,28 @@
 #include <stdlib.h>
 #include <string.h>
 
-/* Register map */
-#define REG_ID 0x000
-#define REG_CONTROL 0x004
-#define REG_STATUS 0x008
-#define REG_COMMAND 0x00C
-#define REG_IRQ_STATUS 0x010
-#define REG_IRQ_ENABLE 0x014
-#define REG_TIMEOUT 0x018
-#define REG_ERROR_LOG 0x01C
-#define REG_PERSIST_WRITES 0x020
-#define REG_BARRIERS 0x024
-#define REG_DISCARDED 0x028
-#define REG_ERRORS 0x02C
-#define REG_WINDOW0 0x040
-#define REG_WINDOW_LAST 0x07C
+/* The register header is found beside the RTL, whatever include path the
+   simulator's C compiler is given */
+#include "../../../rtl/cpt_persist_regs.h"
 
-#define ID_VALUE 0x504F4301u
-#define TIMEOUT_MASK 0x00FFFFFFu
+/* Register map */
+#define REG_ID ((int)CPT_PERSIST_REG_ID)
+#define REG_CONTROL ((int)CPT_PERSIST_REG_CONTROL)
+#define REG_STATUS ((int)CPT_PERSIST_REG_STATUS)
+#define REG_COMMAND ((int)CPT_PERSIST_REG_COMMAND)
+#define REG_IRQ_STATUS ((int)CPT_PERSIST_REG_IRQ_STATUS)
+#define REG_IRQ_ENABLE ((int)CPT_PERSIST_REG_IRQ_ENABLE)
+#define REG_TIMEOUT ((int)CPT_PERSIST_REG_TIMEOUT)
+#define REG_ERROR_LOG ((int)CPT_PERSIST_REG_ERROR_LOG)
+#define REG_PERSIST_WRITES ((int)CPT_PERSIST_REG_PERSIST_WRITES)
+#define REG_BARRIERS ((int)CPT_PERSIST_REG_BARRIERS)
+#define REG_DISCARDED ((int)CPT_PERSIST_REG_DISCARDED)
+#define REG_ERRORS ((int)CPT_PERSIST_REG_ERRORS)
+#define REG_WINDOW0 ((int)CPT_PERSIST_REG_WINDOW_BASE_LO(0))
+#define REG_WINDOW_LAST ((int)CPT_PERSIST_REG_WINDOW_LIMIT_HI(CPT_PERSIST_WINDOWS - 1))
+
+#define ID_VALUE CPT_PERSIST_ID_RESET
+#define TIMEOUT_MASK CPT_PERSIST_TIMEOUT_MASK
 #define PAGE_MASK ((1ULL << 44) - 1)
 
 #define NUM_IDS 16
@@ -36,6 +40,13 @@
 #define EPOCH_RING 256
 #define MAX_QUEUE 64
 #define MAX_MESSAGES 64
+#define MAX_EARLY 64
+
+/* Hold begins from the B stage or the watchdog, whose cycle the
+   specification leaves open. A persistent write of epoch F or earlier whose
+   AW handshake falls within this many cycles of the hold's first cycle may be
+   forwarded or discarded, and the model takes whichever the block does. */
+#define HOLD_SLACK 2
 
 enum { CONSUMER_PORT = 0, CONSUMER_DRAIN = 1 };
 
@@ -51,6 +62,7 @@ typedef struct {
     int persistent;
     int malformed;
     int discard;
+    int undecided;
     uint64_t epoch; /* absolute; the stamp is its low four bits */
     int issued;
     int issue_number;
@@ -60,6 +72,7 @@ typedef struct {
     int expired;
     uint64_t accept_cycle;
     uint64_t issue_cycle;
+    uint64_t oldest_since;
 } write_t;
 
 typedef struct {
@@ -101,7 +114,14 @@ static struct {
     uint64_t failed_epoch;
     int hold_pending;
     uint64_t hold_pending_epoch;
-    int resume_pending;
+    uint64_t hold_pending_cycle;
+    uint64_t hold_start;
+    int hold_seen;
+    int resume;
+    uint32_t command_pending;
+    uint64_t command_cycle;
+    write_t *watched;
+    int watched_number;
 
     /* writes */
     write_t live[MAX_LIVE];
@@ -117,6 +137,12 @@ static struct {
     int issue_wait, answer_wait, aw_wait, w_wait, barrier_wait;
     uint64_t last_activity;
     uint64_t stat[CPTP_STAT_COUNT];
+
+    /* downstream beats ahead of their AW */
+    uint64_t early_data[MAX_EARLY][2];
+    uint32_t early_strb[MAX_EARLY];
+    int early_last[MAX_EARLY];
+    int early_count;
 
     /* snapshot */
     unsigned char pending_mark[MAX_LIVE];
@@ -310,6 +336,15 @@ int cptp_model_l2_b(int id, int resp)
         return fail("upstream B for ID %d (write %llu) before its last W beat was accepted", id,
                     (unsigned long long)w->seq);
     }
+    if (w->undecided && !w->issued) {
+        /* taken as discarded in hold */
+        w->undecided = 0;
+        w->discard = 1;
+        m.discarded++;
+        m.owed[epoch_index(w->epoch)]--;
+        m.flag[epoch_index(w->epoch)] = 1;
+        m.stat[CPTP_STAT_DISCARDED]++;
+    }
     if (local_answer(w)) {
         expect = CPTP_RESP_SLVERR;
     } else if (!w->b_done) {
@@ -376,6 +411,8 @@ int cptp_model_barrier_resp(int tag, int error)
 
 /* Downstream AW, W and B */
 
+static void check_beat(write_t *w, uint64_t data_lo, uint64_t data_hi, int strb, int last);
+
 int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
                       int prot, int qos)
 {
@@ -423,26 +460,24 @@ int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int l
     if (trackers_lower() >= NUM_TRACKERS) {
         fail("downstream AW issued with all %d trackers holding writes", NUM_TRACKERS);
     }
+    if (w->undecided) w->undecided = 0;
     w->issued = 1;
     w->issue_number = m.issue_count++;
     w->issue_cycle = m.cycle;
     m.stat[CPTP_STAT_FORWARDED]++;
+    while (m.early_count > 0 && w->beats_out < w->beats) {
+        check_beat(w, m.early_data[0][0], m.early_data[0][1], (int)m.early_strb[0], m.early_last[0]);
+        memmove(&m.early_data[0], &m.early_data[1], (size_t)(m.early_count - 1) * sizeof m.early_data[0]);
+        memmove(&m.early_strb[0], &m.early_strb[1], (size_t)(m.early_count - 1) * sizeof m.early_strb[0]);
+        memmove(&m.early_last[0], &m.early_last[1], (size_t)(m.early_count - 1) * sizeof m.early_last[0]);
+        m.early_count--;
+    }
     return m.failures;
 }
 
-int cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
+static void check_beat(write_t *w, uint64_t data_lo, uint64_t data_hi, int strb, int last)
 {
-    write_t *w = NULL;
-    int beat;
-    activity();
-    for (int i = 0; i < m.live_count; i++) {
-        write_t *o = &m.live[i];
-        if (o->issued && o->beats_out < o->beats) {
-            if (w == NULL || o->issue_number < w->issue_number) w = o;
-        }
-    }
-    if (w == NULL) return fail("downstream W beat with no issued write owing beats");
-    beat = w->beats_out;
+    int beat = w->beats_out;
     if (data_lo != w->data[beat][0] || data_hi != w->data[beat][1] || (uint32_t)strb != w->strb[beat]) {
         fail("downstream W beat %d of ID %d addr %#llx: data %016llx%016llx strb %04x, expected %016llx%016llx strb %04x",
              beat, w->id, (unsigned long long)w->addr, (unsigned long long)data_hi,
@@ -454,6 +489,30 @@ int cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
              (unsigned long long)w->addr, last);
     }
     w->beats_out++;
+}
+
+int cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
+{
+    write_t *w = NULL;
+    activity();
+    for (int i = 0; i < m.live_count; i++) {
+        write_t *o = &m.live[i];
+        if (o->issued && o->beats_out < o->beats) {
+            if (w == NULL || o->issue_number < w->issue_number) w = o;
+        }
+    }
+    if (w != NULL) {
+        check_beat(w, data_lo, data_hi, strb, last);
+    } else if (m.early_count < MAX_EARLY) {
+        /* ahead of its AW, checked when the AW comes */
+        m.early_data[m.early_count][0] = data_lo;
+        m.early_data[m.early_count][1] = data_hi;
+        m.early_strb[m.early_count] = (uint32_t)strb & 0xFFFF;
+        m.early_last[m.early_count] = last;
+        m.early_count++;
+    } else {
+        fail("downstream W: %d beats ahead of any AW", MAX_EARLY);
+    }
     return m.failures;
 }
 
@@ -464,13 +523,15 @@ static void log_failure(const write_t *w, int cause)
     }
 }
 
-static void enter_hold(uint64_t epoch)
+/* Hold is applied at the end of the given cycle and holds from the next */
+static void enter_hold(uint64_t epoch, uint64_t cycle)
 {
     if (m.hold_pending) {
         if (epoch < m.hold_pending_epoch) m.hold_pending_epoch = epoch;
     } else {
         m.hold_pending = 1;
         m.hold_pending_epoch = epoch;
+        m.hold_pending_cycle = cycle;
     }
 }
 
@@ -500,7 +561,7 @@ int cptp_model_mem_b(int id, int resp)
             m.flag[epoch_index(w->epoch)] = 1;
             m.irq_status |= CPTP_IRQ_WRITE_ERROR;
             log_failure(w, resp);
-            enter_hold(w->epoch);
+            enter_hold(w->epoch, m.cycle + 1);
         }
     }
     return m.failures;
@@ -544,7 +605,10 @@ int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lo
     if (w->persistent) {
         m.persist_writes++;
         m.stat[CPTP_STAT_PERSISTENT]++;
-        if (m.hold) {
+        if (m.hold && m.cycle < m.hold_start + HOLD_SLACK && w->epoch <= m.failed_epoch) {
+            w->undecided = 1;
+            m.owed[epoch_index(w->epoch)]++;
+        } else if (m.hold) {
             w->discard = 1;
             m.discarded++;
             m.flag[epoch_index(w->epoch)] = 1;
@@ -730,23 +794,11 @@ int cptp_model_apb_write(int addr, uint32_t wdata, int strb)
         if (wdata & mask & (1u << 31)) m.error_log = 0;
         break;
     case REG_COMMAND: {
-        uint32_t command = wdata & mask;
-        if (command & 1) m.resume_pending = 1;
-        if (command & 2) {
-            m.barriers++;
-            m.stat[CPTP_STAT_BARRIERS]++;
-            m.drain_done = 0;
-            if (m.hold && !m.resume_pending) {
-                drain_complete(1);
-            } else {
-                barrier_t *b = new_barrier(CONSUMER_DRAIN, CPTP_BARRIER_DURABLE, -1);
-                if (b != NULL) {
-                    b->open = 1;
-                    m.drain_busy = 1;
-                    m.close_pending = 1;
-                }
-            }
-        }
+        /* taken in the next cycle; DRAIN_BUSY shows from this one */
+        uint32_t command = wdata & mask & 3;
+        m.command_pending = command;
+        m.command_cycle = m.cycle + 1;
+        if (command & 2) m.drain_busy = 1;
         break;
     }
     default:
@@ -768,12 +820,21 @@ static void apply_hold(void)
     uint64_t failed = m.hold_pending_epoch;
     m.hold_pending = 0;
     if (m.hold && failed >= m.failed_epoch) return;
-    if (!m.hold) m.stat[CPTP_STAT_HOLDS]++;
+    if (!m.hold) {
+        m.stat[CPTP_STAT_HOLDS]++;
+        m.hold_start = m.cycle + 1;
+        m.hold_seen = 1;
+    }
     m.hold = 1;
     m.failed_epoch = failed;
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
+        if (w->persistent && !w->discard && !w->issued && w->epoch <= failed &&
+            w->accept_cycle + HOLD_SLACK > m.hold_start) {
+            w->undecided = 1;
+        }
         if (w->persistent && !w->discard && !w->issued && w->epoch > failed) {
+            w->undecided = 0;
             w->discard = 1;
             m.discarded++;
             m.owed[epoch_index(w->epoch)]--;
@@ -827,24 +888,33 @@ static void advance_drained(void)
     }
 }
 
+/* The count restarts whenever another write becomes the oldest outstanding */
 static void watchdog(void)
 {
     write_t *oldest = NULL;
-    if (m.timeout == 0) return;
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
         if (w->issued && !w->b_done && (oldest == NULL || w->issue_number < oldest->issue_number)) oldest = w;
     }
-    if (oldest == NULL || oldest->expired) return;
-    if (m.cycle - oldest->issue_cycle + 1 < m.timeout) return;
+    if (oldest == NULL) {
+        m.watched_number = -1;
+        return;
+    }
+    if (oldest->issue_number != m.watched_number) {
+        m.watched_number = oldest->issue_number;
+        oldest->oldest_since = m.cycle;
+    }
+    if (m.timeout == 0 || oldest->expired) return;
+    if (m.cycle - oldest->oldest_since < m.timeout) return;
     oldest->expired = 1;
     m.status_timeout = 1;
     m.irq_status |= CPTP_IRQ_TIMEOUT;
     m.stat[CPTP_STAT_EXPIRIES]++;
     activity();
     if (oldest->persistent) {
+        m.flag[epoch_index(oldest->epoch)] = 1;
         log_failure(oldest, 1);
-        enter_hold(oldest->epoch);
+        enter_hold(oldest->epoch, m.cycle);
     }
 }
 
@@ -856,20 +926,41 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     int answerable = 0;
     int owing_beats = 0;
 
-    /* epoch closure, then hold and resume */
+    /* commands, taken after the port barrier of this cycle */
+    if (m.command_pending && m.cycle >= m.command_cycle) {
+        uint32_t command = m.command_pending;
+        m.command_pending = 0;
+        if (command & 1) {
+            m.resume = 1;
+        }
+        if (command & 2) {
+            m.barriers++;
+            m.stat[CPTP_STAT_BARRIERS]++;
+            m.drain_done = 0;
+            if (m.hold && !(command & 1)) {
+                drain_complete(1);
+            } else {
+                barrier_t *b = new_barrier(CONSUMER_DRAIN, CPTP_BARRIER_DURABLE, -1);
+                if (b != NULL) {
+                    b->open = 1;
+                    m.close_pending = 1;
+                }
+            }
+        }
+    }
+
+    /* epoch closure, resume, hold */
     if (m.close_pending) {
         m.e++;
         m.close_pending = 0;
     }
-    if (m.hold_pending) apply_hold();
-    if (m.resume_pending) {
-        m.resume_pending = 0;
+    if (m.resume) {
+        m.resume = 0;
         m.hold = 0;
         m.status_timeout = 0;
     }
-    advance_drained();
     watchdog();
-    if (m.hold_pending) apply_hold();
+    if (m.hold_pending && m.cycle >= m.hold_pending_cycle) apply_hold();
     advance_drained();
     if (m.e - m.d >= 12) fail("more than ten epochs live (D %d, E %d)", stamp(m.d), stamp(m.e));
 
@@ -1026,23 +1117,21 @@ uint64_t cptp_model_stat(int which)
     return m.stat[which];
 }
 
+#define NAMED(name) {#name, (int)CPT_PERSIST_REG_##name}
+#define WINDOW_NAMED(i)                                                      \
+    {"WINDOW" #i "_BASE_LO", (int)CPT_PERSIST_REG_WINDOW_BASE_LO(i)},        \
+    {"WINDOW" #i "_BASE_HI", (int)CPT_PERSIST_REG_WINDOW_BASE_HI(i)},        \
+    {"WINDOW" #i "_LIMIT_LO", (int)CPT_PERSIST_REG_WINDOW_LIMIT_LO(i)},      \
+    {"WINDOW" #i "_LIMIT_HI", (int)CPT_PERSIST_REG_WINDOW_LIMIT_HI(i)}
+
 static const struct {
     const char *name;
     int offset;
 } register_names[] = {
-    {"ID", REG_ID},
-    {"CONTROL", REG_CONTROL},
-    {"STATUS", REG_STATUS},
-    {"COMMAND", REG_COMMAND},
-    {"IRQ_STATUS", REG_IRQ_STATUS},
-    {"IRQ_ENABLE", REG_IRQ_ENABLE},
-    {"TIMEOUT", REG_TIMEOUT},
-    {"ERROR_LOG", REG_ERROR_LOG},
-    {"PERSIST_WRITES", REG_PERSIST_WRITES},
-    {"BARRIERS", REG_BARRIERS},
-    {"DISCARDED", REG_DISCARDED},
-    {"ERRORS", REG_ERRORS},
-    {"WINDOW0_BASE_LO", REG_WINDOW0},
+    NAMED(ID), NAMED(CONTROL), NAMED(STATUS), NAMED(COMMAND), NAMED(IRQ_STATUS),
+    NAMED(IRQ_ENABLE), NAMED(TIMEOUT), NAMED(ERROR_LOG), NAMED(PERSIST_WRITES), NAMED(BARRIERS),
+    NAMED(DISCARDED), NAMED(ERRORS), WINDOW_NAMED(0), WINDOW_NAMED(1), WINDOW_NAMED(2),
+    WINDOW_NAMED(3),
 };
 
 int cptp_model_reg_offset(const char *name)
@@ -1050,5 +1139,6 @@ int cptp_model_reg_offset(const char *name)
     for (size_t i = 0; i < sizeof register_names / sizeof register_names[0]; i++) {
         if (strcmp(name, register_names[i].name) == 0) return register_names[i].offset;
     }
-    return -1;
+    fail("no register named %s in the header", name);
+    return 0xFFF;
 }

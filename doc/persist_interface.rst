@@ -306,11 +306,13 @@ Barriers
 
 Each barrier request carries a kind and a tag. The block does not check tags, and the L2 keeps the tags of open barriers distinct if it needs to tell their answers apart. ``barrier_ready`` is low while eight port barriers are open. It is driven from flops and does not depend on ``barrier_valid``.
 
-An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when the response port is free. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B. Both kinds hold a queue entry, counted in STATUS.OPEN_BARRIERS, until D moves past their epoch. Answers leave one per cycle on ``barrier_resp``. Those that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer.
+An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when the response port is free. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B. Both kinds hold a queue entry, counted in STATUS.OPEN_BARRIERS, until D moves past their epoch. Answers leave one per cycle on ``barrier_resp``, and an answer that waits for the port goes before any later one. Answers that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer that is still waiting for its epoch.
 
 The status of a DURABLE answer is kept in epochs. Each live epoch has an error flag, which is set by a SLVERR or DECERR B of one of its persistent writes, by a watchdog expiry on one of them (its durability is then unknown, even if its late B is OKAY) and by the discard of one of them in hold. Each consumer of DURABLE answers, the barrier port and the drain command, has a sticky error bit that takes in every epoch's flag as D moves past that epoch. A port DURABLE answer reports ERROR when the port's sticky bit is set at that moment, and the bit then clears. ORDER answers neither report nor clear it. For example, a DURABLE barrier closes epoch 0, write X joins epoch 1 and an ORDER barrier closes epoch 1. If X later fails, the next port DURABLE answer after D passes epoch 1 reports ERROR, even though X was accepted before the first DURABLE answer.
 
 DRAIN (COMMAND bit 1) behaves like a DURABLE barrier with a queue entry of its own, so port barriers can never starve it. Its handshake cycle is the cycle after the APB transfer's completing cycle. A write whose AW handshake is in the completing cycle or in that next cycle is therefore ordered before the drain. STATUS.DRAIN_BUSY is set from the completing cycle until the drain completes. At completion STATUS.DRAIN_DONE is set, STATUS.DRAIN_ERROR takes the drain's sticky bit (which then clears), and IRQ_STATUS.DRAIN_DONE is set. A DRAIN written while one is outstanding gets PSLVERR and changes nothing. A drain and a port barrier accepted in the same cycle close one epoch between them, and both wait for it.
+
+Epoch numbers must never alias, so at most ten epochs (E - D + 1, modulo 16) are live. In normal operation the queue entries keep it so. After a hold, though, the entries of epochs that are still owed have been freed, and two more rules then apply. Outside hold ``barrier_ready`` is also low while E - D is 8 or more, or 7 or more with no drain open. A DRAIN accepted while E - D is above 8 completes at once with DRAIN_ERROR and closes no epoch.
 
 Errors, hold and RESUME
 -----------------------
@@ -321,7 +323,7 @@ In hold nothing waits on software:
 
 - Writes of epoch F and earlier still issue and complete.
 - Every persistent write of an epoch after F that waits in a slot, and every persistent write accepted during hold whatever its stamp, is answered with SLVERR upstream in its ID's order without being forwarded. It counts in DISCARDED, is no longer owed and sets its epoch's error flag.
-- At hold entry every open queue entry of epoch F or later is answered at once (a DURABLE with ERROR, an ORDER was answered already) and freed, and so is an outstanding drain (DRAIN_ERROR set).
+- At hold entry every open queue entry of epoch F or later is answered (a DURABLE with ERROR, an ORDER was answered already) and freed, and so is an outstanding drain (DRAIN_ERROR set). The answers are ready in the cycle after hold is entered.
 - A barrier accepted during hold is answered at once, ORDER with OK and DURABLE with ERROR, closes no epoch and takes no queue entry. A DRAIN written during hold completes at once with DRAIN_ERROR.
 - Writes that are not persistent flow as usual.
 
@@ -468,7 +470,7 @@ Writing 1 to an IRQ_STATUS bit clears it. Writing 1 to ERROR_LOG bit 31 clears t
 Figures
 -------
 
-The B latency L of a write is the number of cycles from its downstream AW handshake to its downstream B handshake. A write holds one of 32 trackers for L + k cycles, where k = 3 is the fixed overhead of the issue and B pipelines, and the trackers limit line writes (four beats) to 4 x 32 / (L + k) beats per cycle. The block keeps one beat per cycle in and out while L + k is at most 128 cycles, so up to L = 125, and at L = 200 the rate is 0.63 beats per cycle.
+The B latency L of a write is the number of cycles from its downstream AW handshake to its downstream B handshake. A write holds one of 32 trackers for L + k cycles, where k = 3 is the fixed overhead of the issue and B pipelines (the tracker is taken one cycle before the AW handshake at best, and freed when the B is loaded into the upstream B register in the cycle after the downstream B handshake), and the trackers limit line writes (four beats) to 4 x 32 / (L + k) beats per cycle. The block keeps one beat per cycle in and out while L + k is at most 128 cycles, so up to L = 125, and at L = 200 the rate is 0.63 beats per cycle.
 
 .. list-table:: Targets of the specification
    :header-rows: 1

@@ -1,0 +1,531 @@
+// Persist epochs, barriers and error hold
+//
+// We keep the current epoch E, the drained pointer D and, per epoch number, a
+// count of owed persistent writes and an error flag. Barriers close E and wait
+// in the queue until D moves past their epoch, which happens on the edge that
+// the last owed write of D gets its B. A failed persistent write enters hold,
+// in which later persistent writes are discarded and barriers are answered at
+// once, so nothing waits on software until RESUME.
+
+module cpt_persist_epoch
+  import cpt_persist_pkg::*;
+#(
+    parameter int unsigned PORT_ENTRIES = PORT_BARRIERS,
+    parameter int unsigned COUNT_W = EPOCH_COUNT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Accepted persistent writes
+    input  logic                ingress_epoch_persist_valid,
+    input  logic [PEPOCH_W-1:0] ingress_epoch_persist_epoch,
+    output logic [PEPOCH_W-1:0] epoch_ingress_current,
+    output logic                epoch_ingress_hold,
+
+    // Downstream B, local answers and watchdog expiry
+    input logic                 egress_epoch_b_valid,
+    input logic [PAXI_ID_W-1:0] egress_epoch_b_id,
+    input logic [ PEPOCH_W-1:0] egress_epoch_b_epoch,
+    input logic                 egress_epoch_b_persistent,
+    input resp_e                egress_epoch_b_resp,
+    input logic                 egress_epoch_local_valid,
+    input logic [ PEPOCH_W-1:0] egress_epoch_local_epoch,
+    input logic                 egress_epoch_expiry_valid,
+    input logic [PAXI_ID_W-1:0] egress_epoch_expiry_id,
+    input logic [ PEPOCH_W-1:0] egress_epoch_expiry_epoch,
+
+    // Slot table
+    output logic [   PEPOCH_W-1:0] epoch_slots_drained,
+    output logic                   epoch_slots_hold,
+    output logic [NUM_PEPOCHS-1:0] epoch_slots_discard,
+
+    // Barrier port
+    input  logic          barrier_valid,
+    output logic          barrier_ready,
+    input  barrier_req_t  barrier,
+    output logic          barrier_resp_valid,
+    input  logic          barrier_resp_ready,
+    output barrier_resp_t barrier_resp,
+
+    // Register block
+    input  logic                regs_epoch_resume,
+    input  logic                regs_epoch_drain,
+    output logic                epoch_regs_hold,
+    output logic [PEPOCH_W-1:0] epoch_regs_current_epoch,
+    output logic [PEPOCH_W-1:0] epoch_regs_drained_epoch,
+    output logic [ QUEUE_W-1:0] epoch_regs_open_barriers,
+    output logic                epoch_regs_drain_done,
+    output logic                epoch_regs_drain_error,
+    output logic                epoch_regs_log_valid,
+    output error_log_t          epoch_regs_log,
+    output logic [         1:0] epoch_regs_barriers
+);
+
+  logic [PEPOCH_W-1:0] current_q;
+  logic [PEPOCH_W-1:0] drained_q;
+  logic [PEPOCH_W-1:0] failed_q;
+  logic                hold_q;
+  logic                active_q;
+
+  // Out of reset
+  // Holds barrier_ready low until the first edge after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (!active_q) begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Barrier handshakes
+  // A port barrier in the cycle that RESUME arrives is still a hold barrier,
+  // because barrier_ready comes from flops. A drain in that cycle follows the
+  // RESUME.
+  logic [PEPOCH_W-1:0] live_span;
+  logic                port_accept;
+  logic                port_hold;
+  logic                port_close;
+  logic                drain_hold;
+  logic                drain_refuse;
+  logic                drain_close;
+  logic                epoch_close;
+  logic                entry_free_any;
+  logic                imm_pending_q;
+  logic                drain_open_q;
+
+  assign live_span    = current_q - drained_q;
+  assign port_accept  = barrier_valid && barrier_ready;
+  assign port_hold    = port_accept && hold_q;
+  assign port_close   = port_accept && !hold_q;
+  assign drain_hold   = regs_epoch_drain && hold_q && !regs_epoch_resume;
+
+  // Live epochs are bounded by the queue, except after a hold has freed
+  // entries of epochs still owed. A drain that would pass the bound then
+  // completes at once with an error, so epoch numbers never alias.
+  assign drain_refuse = regs_epoch_drain && !drain_hold &&
+      (live_span > PEPOCH_W'(PORT_ENTRIES));
+  assign drain_close  = regs_epoch_drain && !drain_hold && !drain_refuse;
+  assign epoch_close  = port_close || drain_close;
+
+  always_comb begin
+    if (!active_q) begin
+      barrier_ready = 1'b0;
+    end else if (hold_q) begin
+      barrier_ready = !imm_pending_q;
+    end else begin
+      barrier_ready = entry_free_any &&
+          (live_span < PEPOCH_W'(PORT_ENTRIES + (drain_open_q ? 1 : 0)));
+    end
+  end
+
+  // Owed writes per epoch
+  logic [NUM_PEPOCHS-1:0] count_inc;
+  logic [NUM_PEPOCHS-1:0] count_dec_b;
+  logic [NUM_PEPOCHS-1:0] count_dec_local;
+  logic [NUM_PEPOCHS-1:0] error_set;
+  logic [NUM_PEPOCHS-1:0] error_q;
+  logic [NUM_PEPOCHS-1:0] error_clear;
+  logic [  COUNT_W-1:0]   count_q[NUM_PEPOCHS];
+  logic                   b_persist;
+  logic                   b_failed;
+
+  assign b_persist = egress_epoch_b_valid && egress_epoch_b_persistent;
+  assign b_failed  = b_persist &&
+      ((egress_epoch_b_resp == RESP_SLVERR) || (egress_epoch_b_resp == RESP_DECERR));
+
+  always_comb begin
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      count_inc[e] = ingress_epoch_persist_valid &&
+          (ingress_epoch_persist_epoch == PEPOCH_W'(e));
+      count_dec_b[e] = b_persist && (egress_epoch_b_epoch == PEPOCH_W'(e));
+      count_dec_local[e] = egress_epoch_local_valid &&
+          (egress_epoch_local_epoch == PEPOCH_W'(e));
+      error_set[e] = (b_failed && (egress_epoch_b_epoch == PEPOCH_W'(e))) ||
+          count_dec_local[e] ||
+          (egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < NUM_PEPOCHS; e++) begin
+        count_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_PEPOCHS; e++) begin
+        if (count_inc[e] || count_dec_b[e] || count_dec_local[e]) begin
+          count_q[e] <= count_q[e] + COUNT_W'(count_inc[e]) - COUNT_W'(count_dec_b[e]) -
+              COUNT_W'(count_dec_local[e]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_PEPOCHS; e++) begin
+        if (error_set[e] || error_clear[e]) begin
+          error_q[e] <= !error_clear[e];
+        end
+      end
+    end
+  end
+
+  // Drained pointer
+  // D moves on the edge at which the count of D reaches zero, so the pick
+  // sees the new D one cycle after the B stage. Writes of epoch D counted in
+  // this cycle imply D == E, which never moves.
+  logic [COUNT_W-1:0] drained_count;
+  logic [COUNT_W-1:0] drained_dec;
+  logic               drain_advance;
+  logic               drained_error;
+
+  assign drained_count = count_q[drained_q];
+  assign drained_dec = COUNT_W'(count_dec_b[drained_q]) + COUNT_W'(count_dec_local[drained_q]);
+  assign drain_advance = (drained_q != current_q) && (drained_count == drained_dec);
+  assign drained_error = error_q[drained_q] || error_set[drained_q];
+
+  always_comb begin
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      error_clear[e] = drain_advance && (drained_q == PEPOCH_W'(e));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q <= '0;
+      drained_q <= '0;
+    end else begin
+      if (epoch_close) begin
+        current_q <= current_q + 1'b1;
+      end
+      if (drain_advance) begin
+        drained_q <= drained_q + 1'b1;
+      end
+    end
+  end
+
+  // Hold and the failed epoch
+  // Two failures in one cycle, or a failure in hold, keep the earlier epoch.
+  logic                fail_any;
+  logic [PEPOCH_W-1:0] fail_epoch;
+  logic                hold_stay;
+  logic [PEPOCH_W-1:0] failed_d;
+  logic [PEPOCH_W-1:0] failed_distance;
+
+  assign fail_any  = b_failed || egress_epoch_expiry_valid;
+  assign hold_stay = hold_q && !regs_epoch_resume;
+
+  always_comb begin
+    if (b_failed && egress_epoch_expiry_valid &&
+        ((egress_epoch_expiry_epoch - drained_q) < (egress_epoch_b_epoch - drained_q))) begin
+      fail_epoch = egress_epoch_expiry_epoch;
+    end else if (b_failed) begin
+      fail_epoch = egress_epoch_b_epoch;
+    end else begin
+      fail_epoch = egress_epoch_expiry_epoch;
+    end
+    if (hold_stay && (((failed_q - drained_q) < (fail_epoch - drained_q)) ||
+                      ((failed_q - drained_q) > live_span))) begin
+      failed_d = failed_q;
+    end else begin
+      failed_d = fail_epoch;
+    end
+  end
+
+  assign failed_distance = failed_q - drained_q;
+
+  // Epochs after F in hold
+  // Once D has passed F every live epoch is after it, and the distance from D
+  // no longer tells, so we check that case on its own.
+  logic                   failed_passed;
+  logic [NUM_PEPOCHS-1:0] discard_epoch;
+
+  assign failed_passed = failed_distance > live_span;
+
+  always_comb begin
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      discard_epoch[e] = hold_q &&
+          (failed_passed || ((PEPOCH_W'(e) - drained_q) > failed_distance));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q   <= 1'b0;
+      failed_q <= '0;
+    end else begin
+      if (fail_any || regs_epoch_resume) begin
+        hold_q <= fail_any || hold_stay;
+      end
+      if (fail_any) begin
+        failed_q <= failed_d;
+      end
+    end
+  end
+
+  // Sticky error bits of the two consumers
+  // A DURABLE answer that D releases reports and clears the consumer's bit.
+  // Answers forced by hold leave it alone.
+  logic                    sticky_port_q;
+  logic                    sticky_drain_q;
+  logic                    port_release;
+  logic [PORT_ENTRIES-1:0] entry_release;
+  logic                    drain_release;
+  logic                    drain_kill;
+
+  assign port_release = |entry_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sticky_port_q  <= 1'b0;
+      sticky_drain_q <= 1'b0;
+    end else if (drain_advance) begin
+      sticky_port_q  <= !port_release && (sticky_port_q || drained_error);
+      sticky_drain_q <= !drain_release && (sticky_drain_q || drained_error);
+    end
+  end
+
+  // Port queue entries
+  // An entry is open from its handshake until D has moved past its epoch (or
+  // hold has ended its wait) and its answer has left. ORDER answers are owed
+  // from the handshake, DURABLE answers from the release.
+  logic [PORT_ENTRIES-1:0] entry_open_q;
+  logic [PORT_ENTRIES-1:0] entry_wait_q;
+  logic [PORT_ENTRIES-1:0] entry_durable_q;
+  logic [PORT_ENTRIES-1:0] entry_answer_q;
+  logic [PORT_ENTRIES-1:0] entry_error_q;
+  logic [    PEPOCH_W-1:0] entry_epoch_q[PORT_ENTRIES];
+  logic [BARRIER_TAG_W-1:0] entry_tag_q  [PORT_ENTRIES];
+  logic [PORT_ENTRIES-1:0] entry_alloc;
+  logic [PORT_ENTRIES-1:0] entry_kill;
+  logic [PORT_ENTRIES-1:0] entry_passed;
+  logic [PORT_ENTRIES-1:0] entry_sent;
+
+  // Lowest free entry
+  logic [PORT_ENTRIES-1:0] entry_first_free;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      entry_first_free[k] = !entry_open_q[k] && !found;
+      found = found || !entry_open_q[k];
+    end
+  end
+
+  assign entry_free_any = !(&entry_open_q);
+  assign entry_alloc = port_close ? entry_first_free : '0;
+
+  // Hold ends the wait of every entry of epoch F or later, from the cycle after
+  // the failure on, since no entry is taken in hold.
+  always_comb begin
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      entry_passed[k]  = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
+      entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
+          (hold_q && (entry_epoch_q[k] == failed_q)));
+      entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] &&
+          entry_durable_q[k];
+    end
+  end
+
+  // Response register
+  // Owed answers go first, the hold answer before the entries, then a new
+  // barrier, which is answered in the next cycle when nothing waits.
+  logic                    resp_valid_q;
+  barrier_resp_t           resp_q;
+  logic                    resp_load;
+  logic                    resp_from_imm;
+  logic [PORT_ENTRIES-1:0] resp_from_entry;
+  logic                    resp_from_new;
+  logic                    resp_any;
+  barrier_resp_t           resp_d;
+  logic [BARRIER_TAG_W-1:0] imm_tag_q;
+  logic                    imm_error_q;
+  logic                    new_answer;
+  logic                    new_error;
+
+  assign resp_load  = !resp_valid_q || barrier_resp_ready;
+  assign new_answer = port_hold || (port_close && (barrier.kind == BARRIER_ORDER));
+  assign new_error  = port_hold && (barrier.kind == BARRIER_DURABLE);
+
+  always_comb begin
+    logic taken;
+    taken         = imm_pending_q;
+    resp_from_imm = resp_load && imm_pending_q;
+    resp_d        = '{tag: imm_tag_q, error: imm_error_q};
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      resp_from_entry[k] = resp_load && entry_answer_q[k] && !taken;
+      if (entry_answer_q[k] && !taken) begin
+        resp_d = '{tag: entry_tag_q[k], error: entry_error_q[k]};
+      end
+      taken = taken || entry_answer_q[k];
+    end
+    resp_from_new = resp_load && new_answer && !taken;
+    if (!taken) begin
+      resp_d = '{tag: barrier.tag, error: new_error};
+    end
+    resp_any = resp_from_imm || (|resp_from_entry) || resp_from_new;
+  end
+
+  assign entry_sent = resp_from_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_q <= 1'b0;
+    end else if (resp_load) begin
+      resp_valid_q <= resp_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resp_load && resp_any) begin
+      resp_q <= resp_d;
+    end
+  end
+
+  assign barrier_resp_valid = resp_valid_q;
+  assign barrier_resp       = resp_q;
+
+  // Hold answer that found the response register busy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      imm_pending_q <= 1'b0;
+      imm_tag_q     <= '0;
+      imm_error_q   <= 1'b0;
+    end else if (resp_from_imm) begin
+      imm_pending_q <= 1'b0;
+    end else if (port_hold && !resp_from_new) begin
+      imm_pending_q <= 1'b1;
+      imm_tag_q     <= barrier.tag;
+      imm_error_q   <= new_error;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_open_q    <= '0;
+      entry_wait_q    <= '0;
+      entry_durable_q <= '0;
+      entry_answer_q  <= '0;
+      entry_error_q   <= '0;
+      for (int k = 0; k < PORT_ENTRIES; k++) begin
+        entry_epoch_q[k] <= '0;
+        entry_tag_q[k]   <= '0;
+      end
+    end else begin
+      for (int k = 0; k < PORT_ENTRIES; k++) begin
+        if (entry_alloc[k]) begin
+          entry_open_q[k]    <= 1'b1;
+          entry_wait_q[k]    <= 1'b1;
+          entry_durable_q[k] <= barrier.kind == BARRIER_DURABLE;
+          entry_answer_q[k]  <= (barrier.kind == BARRIER_ORDER) && !resp_from_new;
+          entry_error_q[k]   <= 1'b0;
+          entry_epoch_q[k]   <= current_q;
+          entry_tag_q[k]     <= barrier.tag;
+        end else if (entry_open_q[k]) begin
+          if (entry_kill[k] || entry_passed[k]) begin
+            entry_wait_q[k] <= 1'b0;
+          end
+          if (entry_sent[k]) begin
+            entry_answer_q[k] <= 1'b0;
+          end else if ((entry_kill[k] || entry_passed[k]) && entry_wait_q[k] &&
+                       entry_durable_q[k]) begin
+            entry_answer_q[k] <= 1'b1;
+            entry_error_q[k]  <= entry_kill[k] || sticky_port_q || drained_error;
+          end
+          if (!entry_wait_q[k] && !entry_answer_q[k]) begin
+            entry_open_q[k] <= 1'b0;
+          end else if (!entry_wait_q[k] && entry_sent[k]) begin
+            entry_open_q[k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Drain entry
+  logic                drain_done_q;
+  logic                drain_error_q;
+  logic [PEPOCH_W-1:0] drain_epoch_q;
+  logic                drain_passed;
+
+  assign drain_passed  = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
+  assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
+      (hold_q && (drain_epoch_q == failed_q)));
+  assign drain_release = drain_passed && !drain_kill;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_open_q  <= 1'b0;
+      drain_epoch_q <= '0;
+      drain_done_q  <= 1'b0;
+      drain_error_q <= 1'b0;
+    end else begin
+      drain_done_q <= 1'b0;
+      if (drain_close) begin
+        drain_open_q  <= 1'b1;
+        drain_epoch_q <= current_q;
+      end else if (drain_kill || drain_passed) begin
+        drain_open_q <= 1'b0;
+      end
+      if (drain_hold || drain_refuse || drain_kill) begin
+        drain_done_q  <= 1'b1;
+        drain_error_q <= 1'b1;
+      end else if (drain_passed) begin
+        drain_done_q  <= 1'b1;
+        drain_error_q <= sticky_drain_q || drained_error;
+      end
+    end
+  end
+
+  // Error log pulse, the B ahead of an expiry in the same cycle
+  logic       log_valid_q;
+  error_log_t log_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_q <= 1'b0;
+      log_q       <= '0;
+    end else begin
+      log_valid_q <= fail_any;
+      if (b_failed) begin
+        log_q <= '{
+            id: egress_epoch_b_id,
+            epoch: egress_epoch_b_epoch,
+            cause: (egress_epoch_b_resp == RESP_DECERR) ? CAUSE_DECERR : CAUSE_SLVERR
+        };
+      end else if (egress_epoch_expiry_valid) begin
+        log_q <= '{id: egress_epoch_expiry_id, epoch: egress_epoch_expiry_epoch, cause: CAUSE_TIMEOUT};
+      end
+    end
+  end
+
+  // Outputs
+  logic [QUEUE_W-1:0] open_count;
+
+  always_comb begin
+    open_count = QUEUE_W'(drain_open_q);
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      open_count = open_count + QUEUE_W'(entry_open_q[k]);
+    end
+  end
+
+  assign epoch_ingress_current    = current_q;
+  assign epoch_ingress_hold       = hold_q;
+  assign epoch_slots_drained      = drained_q;
+  assign epoch_slots_hold         = hold_q;
+  assign epoch_slots_discard      = discard_epoch;
+  assign epoch_regs_hold          = hold_q;
+  assign epoch_regs_current_epoch = current_q;
+  assign epoch_regs_drained_epoch = drained_q;
+  assign epoch_regs_open_barriers = open_count;
+  assign epoch_regs_drain_done    = drain_done_q;
+  assign epoch_regs_drain_error   = drain_error_q;
+  assign epoch_regs_log_valid     = log_valid_q;
+  assign epoch_regs_log           = log_q;
+  assign epoch_regs_barriers      = 2'(port_accept) + 2'(regs_epoch_drain);
+
+endmodule

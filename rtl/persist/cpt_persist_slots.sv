@@ -1,0 +1,257 @@
+// Persist write slot table
+//
+// Each slot holds one accepted write from its AW handshake until its last beat
+// has left downstream or its local answer has been taken. An age matrix orders
+// the slots, and a dependency matrix keeps, per slot, the older slots of the
+// same ID that are not yet issued. Every cycle we pick the oldest eligible slot
+// from registered state and register it, and the pick stays until the egress
+// takes it.
+
+module cpt_persist_slots
+  import cpt_persist_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = NUM_PSLOTS,
+    parameter int unsigned SLOT_W = PSLOT_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation and fill from the ingress
+    input  logic                     ingress_slots_alloc_valid,
+    input  logic         [SLOT_W-1:0] ingress_slots_alloc_slot,
+    input  pslot_write_t              ingress_slots_alloc_write,
+    input  logic                     ingress_slots_filled_valid,
+    input  logic         [SLOT_W-1:0] ingress_slots_filled_slot,
+    output logic      [NUM_SLOTS-1:0] slots_ingress_free,
+
+    // Pick, issue and release with the egress
+    output logic                      slots_egress_pick_valid,
+    output logic         [SLOT_W-1:0] slots_egress_pick_slot,
+    output pslot_write_t              slots_egress_pick_write,
+    output logic                      slots_egress_pick_local,
+    input  logic                      egress_slots_issued_valid,
+    input  logic         [SLOT_W-1:0] egress_slots_issued_slot,
+    input  logic                      egress_slots_freed_valid,
+    input  logic         [SLOT_W-1:0] egress_slots_freed_slot,
+
+    // Epoch state
+    input logic [   PEPOCH_W-1:0] epoch_slots_drained,
+    input logic                   epoch_slots_hold,
+    input logic [NUM_PEPOCHS-1:0] epoch_slots_discard
+);
+
+  typedef enum logic [1:0] {
+    SLOT_FREE    = 2'd0,
+    SLOT_FILLING = 2'd1,
+    SLOT_READY   = 2'd2,
+    SLOT_ISSUED  = 2'd3
+  } slot_state_e;
+
+  // Per-slot events
+  logic [NUM_SLOTS-1:0] alloc_hit;
+  logic [NUM_SLOTS-1:0] filled_hit;
+  logic [NUM_SLOTS-1:0] issued_hit;
+  logic [NUM_SLOTS-1:0] freed_hit;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      alloc_hit[i]  = ingress_slots_alloc_valid && (ingress_slots_alloc_slot == SLOT_W'(i));
+      filled_hit[i] = ingress_slots_filled_valid && (ingress_slots_filled_slot == SLOT_W'(i));
+      issued_hit[i] = egress_slots_issued_valid && (egress_slots_issued_slot == SLOT_W'(i));
+      freed_hit[i]  = egress_slots_freed_valid && (egress_slots_freed_slot == SLOT_W'(i));
+    end
+  end
+
+  // Slot state
+  slot_state_e                 state_q    [NUM_SLOTS];
+  slot_state_e                 state_d    [NUM_SLOTS];
+  logic        [NUM_SLOTS-1:0] state_en;
+  logic        [NUM_SLOTS-1:0] slot_valid;
+  logic        [NUM_SLOTS-1:0] slot_pending;
+  logic        [NUM_SLOTS-1:0] slot_ready;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      state_en[i] = alloc_hit[i] || filled_hit[i] || issued_hit[i] || freed_hit[i];
+      state_d[i]  = state_q[i];
+      if (alloc_hit[i]) begin
+        state_d[i] = SLOT_FILLING;
+      end
+      if (filled_hit[i]) begin
+        state_d[i] = SLOT_READY;
+      end
+      if (issued_hit[i]) begin
+        state_d[i] = SLOT_ISSUED;
+      end
+      if (freed_hit[i]) begin
+        state_d[i] = SLOT_FREE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        state_q[i] <= SLOT_FREE;
+      end
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (state_en[i]) begin
+          state_q[i] <= state_d[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      slot_valid[i]   = state_q[i] != SLOT_FREE;
+      slot_pending[i] = (state_q[i] == SLOT_FILLING) || (state_q[i] == SLOT_READY);
+      slot_ready[i]   = state_q[i] == SLOT_READY;
+    end
+  end
+
+  assign slots_ingress_free = ~slot_valid;
+
+  // Write records, one gated bank per slot
+  pslot_write_t write_q[NUM_SLOTS];
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_record
+    logic         record_clk;
+    pslot_write_t record_q;
+
+    cpt_clock_gate u_record_gate (
+        .clk      (clk),
+        .enable   (alloc_hit[i]),
+        .gated_clk(record_clk)
+    );
+
+    always_ff @(posedge record_clk) begin
+      record_q <= ingress_slots_alloc_write;
+    end
+
+    assign write_q[i] = record_q;
+  end
+
+  // Discard marks
+  // A persistent write taken in hold, or held in hold with an epoch after F,
+  // is answered locally. It leaves the pick in the cycle its epoch turns
+  // discarded, a cycle before its mark is set.
+  logic [NUM_SLOTS-1:0] discard_q;
+  logic [NUM_SLOTS-1:0] discard_d;
+  logic [NUM_SLOTS-1:0] discard_set;
+  logic [NUM_SLOTS-1:0] slot_local;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      discard_set[i] = slot_pending[i] && write_q[i].persistent && !write_q[i].malformed &&
+          epoch_slots_discard[write_q[i].epoch] && !discard_q[i];
+      if (alloc_hit[i]) begin
+        discard_d[i] = epoch_slots_hold && ingress_slots_alloc_write.persistent &&
+            !ingress_slots_alloc_write.malformed;
+      end else begin
+        discard_d[i] = discard_q[i] || discard_set[i];
+      end
+      slot_local[i] = write_q[i].malformed || discard_q[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (alloc_hit[i] || discard_set[i]) begin
+          discard_q[i] <= discard_d[i];
+        end
+      end
+    end
+  end
+
+  // Age and same-ID dependency matrices
+  // Row i of older_q holds the slots older than slot i. Row i of depend_q
+  // holds the older slots of the same ID not yet issued. A slot issued in the
+  // cycle of an allocation is left out, since its column clears on that edge.
+  logic [NUM_SLOTS-1:0] older_q [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] depend_q[NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] same_id;
+
+  always_comb begin
+    for (int j = 0; j < NUM_SLOTS; j++) begin
+      same_id[j] = slot_pending[j] && !issued_hit[j] &&
+          (write_q[j].aw.id == ingress_slots_alloc_write.aw.id);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        older_q[i]  <= '0;
+        depend_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        for (int j = 0; j < NUM_SLOTS; j++) begin
+          if (alloc_hit[i]) begin
+            older_q[i][j] <= slot_valid[j];
+          end else if (alloc_hit[j]) begin
+            older_q[i][j] <= 1'b0;
+          end
+          if (alloc_hit[i]) begin
+            depend_q[i][j] <= same_id[j];
+          end else if (issued_hit[j]) begin
+            depend_q[i][j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Eligibility
+  // The registered pick is left out, whether it is taken this cycle or held.
+  logic                 pick_valid_q;
+  logic [   SLOT_W-1:0] pick_slot_q;
+  logic [NUM_SLOTS-1:0] eligible;
+  logic [NUM_SLOTS-1:0] pick_onehot;
+  logic                 pick_load;
+  logic                 pick_any;
+  logic [   SLOT_W-1:0] pick_slot;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      eligible[i] = slot_ready[i] && !(pick_valid_q && (pick_slot_q == SLOT_W'(i))) &&
+          !(|depend_q[i]) && (slot_local[i] || !write_q[i].persistent ||
+          ((write_q[i].epoch == epoch_slots_drained) && !discard_set[i]));
+    end
+  end
+
+  // Oldest first
+  always_comb begin
+    pick_slot = '0;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      pick_onehot[i] = eligible[i] && !(|(eligible & older_q[i]));
+      if (pick_onehot[i]) begin
+        pick_slot = pick_slot | SLOT_W'(i);
+      end
+    end
+    pick_any = |eligible;
+  end
+
+  assign pick_load = !pick_valid_q || egress_slots_issued_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+    end else if (pick_load) begin
+      pick_valid_q <= pick_any;
+      pick_slot_q  <= pick_slot;
+    end
+  end
+
+  assign slots_egress_pick_valid = pick_valid_q;
+  assign slots_egress_pick_slot  = pick_slot_q;
+  assign slots_egress_pick_write = write_q[pick_slot_q];
+  assign slots_egress_pick_local = slot_local[pick_slot_q];
+
+endmodule

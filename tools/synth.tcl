@@ -13,8 +13,10 @@ proc fail {message} {
 }
 
 # Libraries
-# RVT only, as the stock platform uses it, and the macro last because the
-# first file sets the time unit (the fakeram Liberty is in ns).
+# RVT only, as the stock platform uses it, and the macros last because the
+# first file sets the time unit (the fakeram and fakeregfile Liberty files are
+# in ns). The register file serves the persist-ordering controller's data
+# buffer, the RAM the TLB's page ways; a design without one reads it unused.
 if {![info exists env(FLOW_HOME)] || $env(FLOW_HOME) eq ""} {
   fail "FLOW_HOME is not set, so the ASAP7 libraries cannot be found"
 }
@@ -28,6 +30,7 @@ set cell_libs {
 }
 set macro_libs {
   fakeram_256x128.lib
+  fakeregfile_64x64.lib
 }
 foreach name [concat $cell_libs $macro_libs] {
   if {![file readable $lib_dir/$name]} {

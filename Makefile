@@ -20,6 +20,10 @@ KNOWN_LIST := dv/known_failures.list
 TOP_TB_LIST := dv/tb/tb.f
 RING_LIST := dv/ring16/tests.list
 RING_TB_LIST := dv/ring16/tb.f
+PERSIST_TOP_LIST := rtl/cpt_persist_top.f
+PERSIST_CHECKER_LIST := rtl/cpt_persist_checkers.f
+PERSIST_TESTS_LIST := dv/persist/tests.list
+PERSIST_TB_LIST := dv/persist/tb.f
 
 # Open lint tools
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
@@ -41,7 +45,7 @@ VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
 RUN_LIMIT := 900
 BUILD_LIMIT := 1800
 
-.PHONY: ci check-tools lint test test-runs elab mutants targets targets-ring model FORCE
+.PHONY: ci check-tools lint test test-runs elab mutants targets targets-ring targets-persist model FORCE
 
 ci:
 	@rc=0; \
@@ -78,6 +82,12 @@ lint:
 	check verilator-checkers $(VERILATOR_LINT) -f $(TOP_LIST) -f $(CHECKER_LIST) --top-module cpt_top; \
 	check slang $(SLANG_LINT) -f $(TOP_LIST) --top cpt_top; \
 	check slang-checkers $(SLANG_LINT) -f $(TOP_LIST) -f $(CHECKER_LIST) --top cpt_top; \
+	check verilator-persist $(VERILATOR_LINT) -f $(PERSIST_TOP_LIST) --top-module cpt_persist_top; \
+	check verilator-persist-checkers $(VERILATOR_LINT) -f $(PERSIST_TOP_LIST) -f $(PERSIST_CHECKER_LIST) \
+	  --top-module cpt_persist_top; \
+	check slang-persist $(SLANG_LINT) -f $(PERSIST_TOP_LIST) --top cpt_persist_top; \
+	check slang-persist-checkers $(SLANG_LINT) -f $(PERSIST_TOP_LIST) -f $(PERSIST_CHECKER_LIST) \
+	  --top cpt_persist_top; \
 	exit $$rc
 
 # Tests
@@ -102,18 +112,26 @@ RING_RUNS := $(if $(wildcard $(RING_LIST)),$(shell awk \
    $$1 ~ /^[A-Za-z0-9_-]+$$/ && $$2 ~ /^[0-9]+$$/ { print "ring16." $$1 "." $$2; next } \
    { print "ring16bad." NR }' $(RING_LIST)),ring16nolist)
 
+# The persist-ordering controller's tests: persist.NAME.SEED, or persistbad.N
+PERSIST_RUNS := $(if $(wildcard $(PERSIST_TESTS_LIST)),$(shell awk \
+  '{ sub(/\#.*/, "") } NF == 0 { next } \
+   $$1 ~ /^[A-Za-z0-9_-]+$$/ && $$2 ~ /^[0-9]+$$/ { print "persist." $$1 "." $$2; next } \
+   { print "persistbad." NR }' $(PERSIST_TESTS_LIST)),persistnolist)
+
 SIMULATORS := $(SIM_NAME) verilator
 
 RESULTS := $(foreach r,$(addprefix unit.,$(UNITS)) $(filter top.%,$(TOP_RUNS)) \
-  $(filter ring16.%,$(RING_RUNS)), \
+  $(filter ring16.%,$(RING_RUNS)) $(filter persist.%,$(PERSIST_RUNS)), \
   $(foreach s,$(SIMULATORS),$(TEST_DIR)/$(r).$(s).res)) \
   $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out top.%,$(TOP_RUNS)))) \
-  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out ring16.%,$(RING_RUNS))))
+  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out ring16.%,$(RING_RUNS)))) \
+  $(addprefix $(TEST_DIR)/,$(addsuffix .res,$(filter-out persist.%,$(PERSIST_RUNS))))
 
 # The C model files named in the top-level file list are compiled as C and
 # linked into the Verilator build, which would otherwise compile them as C++
 VERILATOR_ROOT_DIR := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 MODEL_CFLAGS := -O2 -I dv/model -I $(VERILATOR_ROOT_DIR)/include/vltstd
+PERSIST_MODEL_CFLAGS := -O2 -I dv/persist -I dv/persist/model -I $(VERILATOR_ROOT_DIR)/include/vltstd
 C_FILE := '\.(c|cc|cpp)[[:space:]]*$$'
 
 # $(1) name, $(2) seed, $(3) simulator, $(4) result file, $(5) command
@@ -170,6 +188,20 @@ $(VL_DIR)/ring16.status: FORCE
 	  $$(ls $(CURDIR)/$(VL_DIR)/ring16-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_ring16 \
 	  -Mdir $(VL_DIR)/ring16 -o sim >$(VL_DIR)/ring16.log 2>&1; }; then echo "build failed, see $(VL_DIR)/ring16.log" >$@; \
+	else echo ok >$@; fi
+
+$(VL_DIR)/persist.status: FORCE
+	@mkdir -p $(@D) $(VL_DIR)/persist-model
+	@rm -f $(VL_DIR)/persist-model/*.o
+	@if [ ! -f $(PERSIST_TB_LIST) ]; then echo "missing $(PERSIST_TB_LIST)" >$@; \
+	elif ! (for c in $$(grep -E '\.c[[:space:]]*$$' $(PERSIST_TB_LIST)); do \
+	  cc $(PERSIST_MODEL_CFLAGS) -c -o $(VL_DIR)/persist-model/$$(basename $$c .c).o $$c || exit 1; \
+	done) >$(VL_DIR)/persist-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/persist-model.log" >$@; \
+	elif ! { grep -vE $(C_FILE) $(PERSIST_TB_LIST) >$(VL_DIR)/tb_persist.f || true; \
+	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_persist.f \
+	  $$(ls $(CURDIR)/$(VL_DIR)/persist-model/*.o 2>/dev/null) \
+	  -CFLAGS -I$(CURDIR)/dv/persist -CFLAGS -I$(CURDIR)/dv/persist/model --top-module tb_persist \
+	  -Mdir $(VL_DIR)/persist -o sim >$(VL_DIR)/persist.log 2>&1; }; then echo "build failed, see $(VL_DIR)/persist.log" >$@; \
 	else echo ok >$@; fi
 
 # Unit testbenches
@@ -247,6 +279,36 @@ $(TEST_DIR)/ring16.%.verilator.res: $(VL_DIR)/ring16.status
 	    $(call ring_plusargs,$$name,$$seed)); \
 	fi
 
+# Persist-ordering controller tests: the stem is NAME.SEED
+persist_plusargs = $$(awk -v n=$(1) -v s=$(2) '{ sub(/\#.*/, "") } $$1 == n && $$2 == s \
+  { for (i = 3; i <= NF; i++) printf " %s", $$i; exit }' $(PERSIST_TESTS_LIST))
+
+$(TEST_DIR)/persistbad.%.res: FORCE
+	@$(call fail_test,$(PERSIST_TESTS_LIST):$*,-,-,$@,line is not NAME SEED [PLUSARGS])
+
+$(TEST_DIR)/persistnolist.res: FORCE
+	@$(call fail_test,$(PERSIST_TESTS_LIST),-,-,$@,missing $(PERSIST_TESTS_LIST))
+
+$(TEST_DIR)/persist.%.$(SIM_NAME).res: FORCE
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ ! -f $(PERSIST_TB_LIST) ]; then \
+	  $(call fail_test,persist:$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,missing $(PERSIST_TB_LIST)); \
+	else \
+	  $(call run_test,persist:$(basename $*),$(subst .,,$(suffix $*)),$(SIM_NAME),$@,\
+	    $(call SIM,$(PERSIST_TB_LIST),tb_persist,$$seed) +test=$$name +seed=$$seed \
+	    $(call persist_plusargs,$$name,$$seed)); \
+	fi
+
+$(TEST_DIR)/persist.%.verilator.res: $(VL_DIR)/persist.status
+	@name=$(basename $*); seed=$(subst .,,$(suffix $*)); \
+	if [ "$$(cat $<)" != ok ]; then \
+	  $(call fail_test,persist:$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,$$(cat $<)); \
+	else \
+	  $(call run_test,persist:$(basename $*),$(subst .,,$(suffix $*)),verilator,$@,\
+	    $(VL_DIR)/persist/sim $(call VERILATOR_RUN_OPTS,$$seed) +test=$$name +seed=$$seed \
+	    $(call persist_plusargs,$$name,$$seed)); \
+	fi
+
 test-runs: $(RESULTS)
 
 # Known failures still run. Their result is printed and counted apart, and a
@@ -302,11 +364,16 @@ ELAB_DIR := $(BUILD)/elab
 
 elab:
 	@mkdir -p $(ELAB_DIR)
-	@if timeout $(RUN_LIMIT) $(call ELAB_CHECK,cpt_top,$(TOP_LIST)) >$(ELAB_DIR)/elab.log 2>&1; then \
-	  cat $(ELAB_DIR)/elab.log; echo "PASS elab cpt_top"; \
-	else \
-	  cat $(ELAB_DIR)/elab.log; echo "FAIL elab cpt_top"; exit 1; \
-	fi
+	@rc=0; \
+	for pair in cpt_top:$(TOP_LIST) cpt_persist_top:$(PERSIST_TOP_LIST); do \
+	  top=$${pair%%:*}; list=$${pair#*:}; log=$(ELAB_DIR)/$$top.log; \
+	  if timeout $(RUN_LIMIT) $(call ELAB_CHECK,$$top,$$list) >$$log 2>&1; then \
+	    cat $$log; echo "PASS elab $$top"; \
+	  else \
+	    cat $$log; echo "FAIL elab $$top"; rc=1; \
+	  fi; \
+	done; \
+	exit $$rc
 
 # Mutants
 
@@ -392,15 +459,25 @@ targets-ring:
 
 SYNTH_TOP ?= cpt_top
 SYNTH_KEEP ?=
-SYNTH_SDC := syn/cpt_top.sdc
+SYNTH_LIST ?= $(TOP_LIST)
+SYNTH_SDC ?= syn/cpt_top.sdc
 SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)$(if $(strip $(SYNTH_KEEP)),-kept)
 
-.PHONY: synth
+# The persist-ordering controller, flat, or with PERSIST_KEEP=1 each unit kept
+PERSIST_UNITS := cpt_persist_ingress cpt_persist_slots cpt_persist_egress cpt_persist_epoch \
+  cpt_persist_regs cpt_persist_buffer
+PERSIST_KEEP ?=
+
+.PHONY: synth synth-persist
+
+synth-persist:
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=cpt_persist_top SYNTH_LIST=$(PERSIST_TOP_LIST) \
+	  SYNTH_SDC=syn/cpt_persist_top.sdc SYNTH_KEEP="$(if $(PERSIST_KEEP),$(PERSIST_UNITS))"
 
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@if ! timeout $(RUN_LIMIT) $(call SYNTH,$(SYNTH_TOP),$(TOP_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
+	@if ! timeout $(RUN_LIMIT) $(call SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
 	  >$(SYNTH_DIR)/synth.log 2>&1; then \
 	  tail -n 20 $(SYNTH_DIR)/synth.log; echo "FAIL synth $(SYNTH_TOP), see $(SYNTH_DIR)/synth.log"; exit 1; \
 	fi

@@ -29,8 +29,13 @@ case $unit in
   page_walker) names=(cpt_page_walker cpt_walk_step cpt_fill_queue) ;;
   range_tlb) names=(cpt_range_tlb cpt_plru_tree) ;;
   ring_node) names=(cpt_ring_node cpt_regs) ;;
+  persist_*) names=("persist/cpt_$unit") ;;
   *) names=("cpt_$unit") ;;
 esac
+package=rtl/cpt_pkg.sv
+if [[ $unit == persist_* ]]; then
+  package=rtl/persist/cpt_persist_pkg.sv
+fi
 files=()
 for name in "${names[@]}"; do
   file=rtl/$name.sv
@@ -59,7 +64,7 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # Candidate lines: file, line, kind, fault, old text, new text
-perl "$here/faults.pl" rtl/cpt_pkg.sv "${files[@]}" >"$work/candidates"
+perl "$here/faults.pl" "$package" "${files[@]}" >"$work/candidates"
 
 # Lines already in the table are not drawn again, also where they have moved
 awk -F '\t' '!/^#/ && $1 != "id" { print $3 "\t" $5 }' "$table" | sort -u >"$work/taken"

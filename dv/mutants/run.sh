@@ -30,6 +30,14 @@ test_arguments() {
   if [[ $test == unit:* ]]; then
     local unit=${test#unit:}
     echo "1 dv/unit/$unit/tb.f tb_$unit +seed=1"
+  elif [[ $test == persist:* ]]; then
+    local name=${test#persist:} line seed plusargs
+    line=$(awk -v n="$name" '{ sub(/#.*/, "") } $1 == n { print; exit }' dv/persist/tests.list 2>/dev/null)
+    if [[ -z $line ]]; then
+      return 1
+    fi
+    read -r _ seed plusargs <<<"$line"
+    echo "$seed dv/persist/tb.f tb_persist +test=$name +seed=$seed $plusargs"
   else
     local line seed plusargs
     line=$(awk -v n="$test" '{ sub(/#.*/, "") } $1 == n { print; exit }' dv/tests.list 2>/dev/null)
@@ -141,9 +149,13 @@ prove_equivalent() {
   local dir=$1 file=$2
   local top
   top=$(sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' "$file" | head -n 1)
+  local list=rtl/cpt_top.f
+  if [[ $file == rtl/persist/* ]]; then
+    list=rtl/cpt_persist_top.f
+  fi
   local gold gate
-  gold=$(sed "s|^|$PWD/|" rtl/cpt_top.f | tr '\n' ' ')
-  gate=$(sed "s|^|$PWD/$dir/|" rtl/cpt_top.f | tr '\n' ' ')
+  gold=$(sed "s|^|$PWD/|" "$list" | tr '\n' ' ')
+  gate=$(sed "s|^|$PWD/$dir/|" "$list" | tr '\n' ' ')
   cat >"$dir/equivalence.eqy" <<EQY
 [gold]
 read_slang $gold --top $top

@@ -186,7 +186,10 @@ module cpt_persist_egress
 
   // Pick take
   assign tracker_used = ring_tail_q - ring_head_q;
-  assign tracker_space = tracker_used != RING_W'(NUM_TRACKERS);
+  // A full ring whose oldest entry has just been freed takes the new tracker
+  // there, because the head moves on in the same cycle.
+  assign tracker_space = tracker_used != RING_W'(NUM_TRACKERS)
+      || !valid_q[ring_head_q[TRACKER_W-1:0]];
   assign take = slots_egress_pick_valid && tracker_space
       && (slots_egress_pick_local
           || (aw_count_q != (AW_PTR_W + 1)'(AW_DEPTH) && job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH)));

@@ -22,6 +22,7 @@ module tb_persist;
   longint unsigned max_cycles;
   int              release_edges;
   bit              active;
+  bit              before_first_reset;
 
   always #5 clk = ~clk;
 
@@ -162,7 +163,9 @@ module tb_persist;
     barrier_fire = 0;
     resp_fire = 0;
     apb_done = 0;
-    if (!rst_n || release_edges < 2) begin
+    if (before_first_reset) begin
+      // random start, nothing is checked until the first reset
+    end else if (!rst_n || release_edges < 2) begin
       if (cycle > 1 && {l2_awready, l2_wready, l2_bvalid, mem_awvalid, mem_wvalid, mem_bready,
                         barrier_ready, barrier_resp_valid, pready, irq} !== '0) begin
         fail($sformatf("output high or unknown in reset: awready %b wready %b bvalid %b mem_awvalid %b mem_wvalid %b mem_bready %b barrier_ready %b resp_valid %b pready %b irq %b",
@@ -248,7 +251,7 @@ module tb_persist;
     end
   end
 
-  assign active = rst_n && release_edges >= 2;
+  assign active = rst_n && release_edges >= 2 && !before_first_reset;
 
   // Upstream drivers, changing inputs at the falling edge
   always @(negedge clk) begin
@@ -1083,6 +1086,7 @@ module tb_persist;
     rst_n = 0;
     cycle = 0;
     release_edges = 0;
+    before_first_reset = 0;
     l2_awvalid = 0;
     l2_wvalid = 0;
     l2_aw = '0;
@@ -1117,6 +1121,7 @@ module tb_persist;
 
     if ($test$plusargs("random_init")) begin
       // Random inputs while the block runs from its initial state, no checks
+      before_first_reset = 1;
       rst_n = 1;
       repeat (20) begin
         @(negedge clk);
@@ -1128,7 +1133,9 @@ module tb_persist;
         l2_bready = chance(50);
         barrier_resp_ready = chance(50);
       end
-      release_edges = 0;
+      #1;
+      rst_n = 0;
+      before_first_reset = 0;
       apply_reset(3);
     end else begin
       repeat (4) @(negedge clk);

@@ -455,6 +455,28 @@ targets-ring:
 	fi
 	@echo "TARGET ring16_cycles target=5000 (one command, idle ring)"
 
+# Persist-ordering controller figures, from its targets test. Each pattern
+# must match one TARGET line, and the rate is measured at six B latencies.
+PERSIST_TARGET_LINES := 'issue_latency=[0-9]+ ' 'durable_answer=[0-9]+ next_epoch_awvalid=[0-9]+ ' \
+  'order_answer=[0-9]+ ' 'rate latency=[0-9]+ in=[0-9.]+ out=[0-9.]+ '
+PERSIST_RATE_POINTS := 6
+
+targets-persist:
+	@mkdir -p $(TARGETS_DIR)
+	@seed=$$(awk '{ sub(/#.*/, "") } $$1 == "targets" { print $$2; exit }' $(PERSIST_TESTS_LIST) 2>/dev/null); \
+	seed=$${seed:-1}; log=$(TARGETS_DIR)/persist_targets.log; \
+	timeout $(RUN_LIMIT) $(call SIM,$(PERSIST_TB_LIST),tb_persist,$$seed) \
+	  +test=targets +seed=$$seed $(call persist_plusargs,targets,$$seed) >$$log 2>&1; rc=$$?; \
+	grep '^TARGET' $$log; failed=0; \
+	for line in $(PERSIST_TARGET_LINES); do \
+	  grep -qE "^TARGET $$line" $$log || { echo "missing TARGET line: $$line"; failed=1; }; \
+	done; \
+	[ $$(grep -cE '^TARGET rate latency=' $$log) -eq $(PERSIST_RATE_POINTS) ] || \
+	  { echo "expected $(PERSIST_RATE_POINTS) rate lines"; failed=1; }; \
+	if [ $$rc -ne 0 ] || ! grep -q 'TEST PASSED' $$log || [ $$failed -ne 0 ]; then \
+	  echo "FAIL targets-persist (exit $$rc, see $$log)"; exit 1; \
+	fi
+
 # Synthesis
 
 SYNTH_TOP ?= cpt_top

@@ -511,3 +511,84 @@ models run under ``make model``, outside CI.
      - dv/unit/range_walker (VS+G searches with fills, bumps and resets),
        range walker checker ``a_g_range_cleared``, top-level ``gpa_combined``,
        ``make synth`` (the walker's paths meet the clock in the flat run).
+
+Persist-ordering controller
+---------------------------
+
+The controller's plan was reviewed in the same way before its RTL, by a
+reviewer with no part in it who was given the requirements and the plan, and
+that review found the rows below. Their IDs belong to this table and are
+unrelated to the TLB's PR-1 above. The tests named here are top-level tests of
+``dv/persist/tests.list``, run in both simulators by ``make test``, and
+``persist_messages`` is the Murphi model of the controller's messages under
+``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - Write A of epoch 0 is issued, an ORDER barrier closes epoch 0 and the
+       L2 goes on. Persistent writes of epochs 1 to 8 fill all 16 slots and
+       wait. A returns SLVERR and hold begins. AWREADY stays low and eight
+       barriers are open, so the interrupt handler's own write-backs and the
+       L2's next barrier stall, and RESUME is never written.
+     - hang
+     - In hold nothing waits on software. Later-epoch persistent writes, held
+       or new, are answered SLVERR in ID order without being forwarded.
+       DURABLE barriers on the failed epoch or later answer ERROR at once, and
+       barriers accepted in hold are answered at once without closing an
+       epoch. A watchdog expiry on a persistent write enters the same hold.
+     - ``hold_full`` (this case), ``errors``, ``second_error``, ``watchdog``
+       and ``never_answers``, and ``persist_messages`` (deadlock freedom with
+       failing and silent memory).
+   * - PR-2
+     - DURABLE B1 closes epoch 0, write X joins epoch 1, DURABLE B2 closes
+       epoch 1 and B1 answers OK. X then fails. B2 checked the writes since the
+       previous DURABLE answer, and X was accepted before it, so B2 said OK. A
+       failure in an epoch closed by an ORDER barrier was reported by no
+       DURABLE answer at all.
+     - lost write reported durable
+     - Status is kept in epochs. Each consumer (barrier port, drain) has a
+       sticky error bit that takes in each epoch's error flag as D passes it,
+       and that consumer's DURABLE answer reports and clears it.
+     - ``durable_after_order_error`` (this case), ``errors`` and ``random``
+       (every DURABLE status against the reference model), and
+       ``persist_messages``.
+   * - PR-3
+     - Eight port barriers are open and the L2 keeps one waiting. Software
+       writes DRAIN. Each freed queue entry went to the port barrier, which
+       won ties, so the drain (before power-down, for example) never entered.
+     - hang
+     - The drain has a ninth queue entry of its own. At most ten epochs are
+       live, still below the 16 epoch numbers.
+     - ``drain_vs_barriers`` (this case), ``epoch_wrap``, and
+       ``persist_messages``.
+   * - PR-4
+     - The last B of epoch e arrives in cycle 0, is registered in 1, the count
+       is zero in 1, D moves in 2, the pick in 3 and AWVALID in 5 by the
+       plan's own pipeline, against the stated three cycles.
+     - missed target
+     - The B stage sees that the B empties epoch D and moves D on the same
+       edge as the count. The figures are a DURABLE answer in n+3 and the next
+       epoch's first write at AWVALID in n+4.
+     - ``targets`` (``durable_answer`` and ``next_epoch_awvalid`` lines of
+       ``make targets-persist``).
+   * - PR-5
+     - A single-beat write held its slot from AW to its upstream B, about
+       7 + L cycles for a B latency L. Sixteen slots gave 16 / (7 + L) writes
+       per cycle, 0.24 at L = 60, and line writes fell below one beat per
+       cycle above L = 54.
+     - missed target
+     - Data slots are freed when the last beat leaves. 32 write trackers (ID,
+       epoch, flags) hold issued writes until their B, line writes keep one
+       beat per cycle while L + 3 is at most 128 cycles, and the specification
+       gives the rate as a function of L. The error log keeps ID, epoch and
+       response, not the address.
+     - ``targets`` (``rate`` lines of ``make targets-persist`` at B latencies
+       of 0 to 400 cycles).

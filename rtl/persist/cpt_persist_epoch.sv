@@ -237,6 +237,14 @@ module cpt_persist_epoch
 
   assign failed_distance = failed_q - drained_q;
 
+  // A failure also ends at once the wait of an entry that its own B releases,
+  // so a B that empties F and fails answers as in hold.
+  logic fail_now;
+  logic [PEPOCH_W-1:0] fail_now_distance;
+
+  assign fail_now = fail_any && !((failed_d - drained_q) > live_span);
+  assign fail_now_distance = failed_d - drained_q;
+
   // Epochs after F in hold
   // Once D has passed F every live epoch is after it, and the distance from D
   // no longer tells, so we check that case on its own.
@@ -325,7 +333,8 @@ module cpt_persist_epoch
     for (int k = 0; k < PORT_ENTRIES; k++) begin
       entry_passed[k]  = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
       entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
-          (hold_q && (entry_epoch_q[k] == failed_q)));
+          (hold_q && (entry_epoch_q[k] == failed_q)) ||
+          (fail_now && ((entry_epoch_q[k] - drained_q) >= fail_now_distance)));
       entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] &&
           entry_durable_q[k];
     end
@@ -454,7 +463,8 @@ module cpt_persist_epoch
 
   assign drain_passed  = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
   assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
-      (hold_q && (drain_epoch_q == failed_q)));
+      (hold_q && (drain_epoch_q == failed_q)) ||
+      (fail_now && ((drain_epoch_q - drained_q) >= fail_now_distance)));
   assign drain_release = drain_passed && !drain_kill;
 
   always_ff @(posedge clk or negedge rst_n) begin

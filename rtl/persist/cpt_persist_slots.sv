@@ -62,6 +62,8 @@ module cpt_persist_slots
     end
   end
 
+  logic [NUM_SLOTS-1:0] slot_local;
+
   // Slot state
   slot_state_e                 state_q    [NUM_SLOTS];
   slot_state_e                 state_d    [NUM_SLOTS];
@@ -80,8 +82,10 @@ module cpt_persist_slots
       if (filled_hit[i]) begin
         state_d[i] = SLOT_READY;
       end
+      // A local answer frees its slot when it is taken, so the egress frees
+      // only at last beats and never two slots in one cycle.
       if (issued_hit[i]) begin
-        state_d[i] = SLOT_ISSUED;
+        state_d[i] = slot_local[i] ? SLOT_FREE : SLOT_ISSUED;
       end
       if (freed_hit[i]) begin
         state_d[i] = SLOT_FREE;
@@ -140,7 +144,6 @@ module cpt_persist_slots
   logic [NUM_SLOTS-1:0] discard_q;
   logic [NUM_SLOTS-1:0] discard_d;
   logic [NUM_SLOTS-1:0] discard_set;
-  logic [NUM_SLOTS-1:0] slot_local;
 
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin

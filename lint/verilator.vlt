@@ -30,3 +30,8 @@ lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"
 // index the failure map with the low bits. The full number stays on the port
 // for the ring node checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_regs.sv" -match "*: 'ring_regs_retire_seq'*"
+
+// Persist-ordering controller package
+// It holds the widths and codes of every persist unit, and some (the queue
+// size, the ID count) are named for the reader and the checkers only.
+lint_off -rule UNUSEDPARAM -file "*rtl/persist/cpt_persist_pkg.sv"

@@ -12,9 +12,9 @@ module cpt_persist_buffer
     output logic [ BEAT_STORE_W-1:0] read_data
 );
 
-  localparam int unsigned STORE_W = REGFILE_COUNT * REGFILE_WIDTH;
-
 `ifdef CPT_ASAP7
+
+  localparam int unsigned STORE_W = REGFILE_COUNT * REGFILE_WIDTH;
 
   logic [STORE_W-1:0] macro_write_data;
   logic [STORE_W-1:0] macro_read_data;
@@ -58,11 +58,12 @@ module cpt_persist_buffer
   // written reads as X. A two-state simulator cannot hold X, so we mix it with
   // a fresh random value, which catches logic that uses stale read data.
   function automatic logic [BEAT_STORE_W-1:0] noise();
-    logic [NOISE_WORDS*32-1:0] words;
+    logic [BEAT_STORE_W-1:0] words;
+    words = '0;
     for (int i = 0; i < NOISE_WORDS; i++) begin
-      words[i*32+:32] = $urandom;
+      words = {words[BEAT_STORE_W-33:0], 32'($urandom)};
     end
-    return {BEAT_STORE_W{1'bx}} ^ words[BEAT_STORE_W-1:0];
+    return {BEAT_STORE_W{1'bx}} ^ words;
   endfunction
 
   always_ff @(posedge clk) begin

@@ -17,7 +17,10 @@ module cpt_persist_egress
     input  logic                             rst_n,
     input  logic                             slots_egress_pick_valid,
     input  logic         [      PSLOT_W-1:0] slots_egress_pick_slot,
+    // The malformed flag reaches us folded into pick_local
+    /* verilator lint_off UNUSEDSIGNAL */
     input  pslot_write_t                     slots_egress_pick_write,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             slots_egress_pick_local,
     output logic                             egress_slots_issued_valid,
     output logic         [      PSLOT_W-1:0] egress_slots_issued_slot,

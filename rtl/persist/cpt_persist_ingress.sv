@@ -17,7 +17,10 @@ module cpt_persist_ingress
     input  paxi_aw_t                         l2_aw,
     input  logic                             l2_wvalid,
     output logic                             l2_wready,
+    // WLAST is checked against AWLEN in the checker, never used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  paxi_w_t                          l2_w,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             regs_ingress_order_enable,
     input  window_t      [  NUM_WINDOWS-1:0] regs_ingress_windows,
     output logic                             ingress_regs_malformed,

@@ -240,7 +240,6 @@ module cpt_persist_top
   );
 
   cpt_persist_epoch #(
-      .EPOCH_W     (PEPOCH_W),
       .PORT_ENTRIES(PORT_BARRIERS),
       .COUNT_W     (EPOCH_COUNT_W)
   ) u_epoch (

@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 fakeregfile_64x64 macro
+
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem_q[64];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // What the macro shows after a cycle without a read is not specified, so we
+  // give X there, which catches any logic that reads it late.
+  always_ff @(posedge rclk) begin
+    rdata_out <= ren_in ? mem_q[raddr_in] : 'x;
+  end
+
+endmodule

@@ -1,0 +1,88 @@
+// Assertions for cpt_persist_top
+
+module cpt_persist_top_checker
+  import cpt_persist_pkg::*;
+(
+    input logic                     clk,
+    input logic                     core_rst_n,
+    input logic                     l2_awready,
+    input logic                     l2_wready,
+    input logic                     l2_bvalid,
+    input logic                     mem_awvalid,
+    input logic                     mem_wvalid,
+    input logic                     mem_bready,
+    input logic                     barrier_ready,
+    input logic                     barrier_resp_valid,
+    input logic                     pready,
+    input logic                     irq,
+    input logic                     ingress_slots_alloc_valid,
+    input logic [      PSLOT_W-1:0] ingress_slots_alloc_slot,
+    input logic                     ingress_buffer_write_valid,
+    input logic [BUFFER_ADDR_W-1:0] ingress_buffer_write_addr,
+    input logic                     egress_buffer_read_valid,
+    input logic [BUFFER_ADDR_W-1:0] egress_buffer_read_addr
+);
+
+  logic up_q;
+  logic [BUFFER_DEPTH-1:0] written_q;
+  logic [BUFFER_DEPTH-1:0] read_q;
+  logic [BUFFER_DEPTH-1:0] alloc_clear;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      up_q <= 1'b0;
+    end else begin
+      up_q <= 1'b1;
+    end
+  end
+
+  // Beat positions of a slot start empty at its allocation
+  always_comb begin
+    alloc_clear = '0;
+    if (ingress_slots_alloc_valid) begin
+      for (int b = 0; b < BEATS_PER_LINE; b++) begin
+        alloc_clear[{ingress_slots_alloc_slot, BEAT_W'(b)}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      written_q <= '0;
+      read_q <= '0;
+    end else begin
+      written_q <= written_q & ~alloc_clear;
+      read_q <= read_q & ~alloc_clear;
+      if (ingress_buffer_write_valid) begin
+        written_q[ingress_buffer_write_addr] <= 1'b1;
+      end
+      if (egress_buffer_read_valid) begin
+        read_q[egress_buffer_read_addr] <= 1'b1;
+      end
+    end
+  end
+
+  // Buffer: one write per beat position, read only after it, and once
+  a_buffer_write_once :
+  assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
+    ingress_buffer_write_valid |-> !written_q[ingress_buffer_write_addr]);
+
+  a_buffer_read_written :
+  assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
+    egress_buffer_read_valid |->
+      written_q[egress_buffer_read_addr] && !read_q[egress_buffer_read_addr]);
+
+  a_buffer_no_collision :
+  assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
+    ingress_buffer_write_valid && egress_buffer_read_valid |->
+      ingress_buffer_write_addr != egress_buffer_read_addr);
+
+  // Every valid and ready output low until the synchronizer releases
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !core_rst_n |->
+    !l2_awready && !l2_wready && !l2_bvalid && !mem_awvalid && !mem_wvalid && !mem_bready &&
+      !barrier_ready && !barrier_resp_valid && !pready && !irq);
+
+endmodule
+
+bind cpt_persist_top cpt_persist_top_checker u_top_checker (.*);

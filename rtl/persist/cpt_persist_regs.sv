@@ -122,12 +122,12 @@ module cpt_persist_regs
   logic         [              IRQ_W-1:0] irq_status_q;
   logic         [              IRQ_W-1:0] irq_set;
   logic         [              IRQ_W-1:0] irq_clear;
-  logic         [          PAGE_LO_W-1:0] base_lo_q         [NUM_WINDOWS];
-  logic         [          PAGE_HI_W-1:0] base_hi_q         [NUM_WINDOWS];
-  logic         [          PAGE_LO_W-1:0] limit_lo_q        [NUM_WINDOWS];
-  logic         [          PAGE_HI_W-1:0] limit_hi_q        [NUM_WINDOWS];
+  logic         [          PAGE_LO_W-1:0] base_lo_q             [NUM_WINDOWS];
+  logic         [          PAGE_HI_W-1:0] base_hi_q             [NUM_WINDOWS];
+  logic         [          PAGE_LO_W-1:0] limit_lo_q            [NUM_WINDOWS];
+  logic         [          PAGE_HI_W-1:0] limit_hi_q            [NUM_WINDOWS];
   logic         [        NUM_WINDOWS-1:0] window_enable_q;
-  logic         [        PAPB_DATA_W-1:0] window_read       [NUM_WINDOWS] [4];
+  logic         [        PAPB_DATA_W-1:0] window_read           [NUM_WINDOWS] [4];
 
   logic                                   control_write;
   logic                                   timeout_write;
@@ -152,6 +152,10 @@ module cpt_persist_regs
   logic                                   log_capture;
   logic         [        PAPB_DATA_W-1:0] log_value;
 
+  logic                                   persist_write_event_q;
+  logic         [                    1:0] barrier_events_q;
+  logic                                   discard_event_q;
+  logic                                   bus_error_event_q;
   logic         [          COUNTER_W-1:0] persist_writes_q;
   logic         [          COUNTER_W-1:0] barriers_q;
   logic         [          COUNTER_W-1:0] discarded_q;
@@ -397,6 +401,22 @@ module cpt_persist_regs
   assign irq = |(irq_status_q & irq_enable_q);
 
   // Counters
+  // Events are registered once before the adds, because they come late in
+  // the cycle from the other units and a 32-bit add takes most of a period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      persist_write_event_q <= 1'b0;
+      barrier_events_q <= '0;
+      discard_event_q <= 1'b0;
+      bus_error_event_q <= 1'b0;
+    end else begin
+      persist_write_event_q <= ingress_regs_persist_write;
+      barrier_events_q <= epoch_regs_barriers;
+      discard_event_q <= egress_regs_discarded;
+      bus_error_event_q <= egress_regs_bus_error;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       persist_writes_q <= '0;
@@ -404,16 +424,16 @@ module cpt_persist_regs
       discarded_q <= '0;
       errors_q <= '0;
     end else begin
-      if (ingress_regs_persist_write) begin
+      if (persist_write_event_q) begin
         persist_writes_q <= persist_writes_q + 1'b1;
       end
-      if (epoch_regs_barriers != '0) begin
-        barriers_q <= barriers_q + COUNTER_W'(epoch_regs_barriers);
+      if (barrier_events_q != '0) begin
+        barriers_q <= barriers_q + COUNTER_W'(barrier_events_q);
       end
-      if (egress_regs_discarded) begin
+      if (discard_event_q) begin
         discarded_q <= discarded_q + 1'b1;
       end
-      if (egress_regs_bus_error) begin
+      if (bus_error_event_q) begin
         errors_q <= errors_q + 1'b1;
       end
     end

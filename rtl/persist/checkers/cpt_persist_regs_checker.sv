@@ -154,33 +154,33 @@ module cpt_persist_regs_checker
       log_value
   ));
 
-  // Counters
+  // Counters, two cycles behind their events
   a_persist_writes_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> persist_writes_q == $past(
       persist_writes_q
   ) + $past(
-      32'(ingress_regs_persist_write)
+      32'(ingress_regs_persist_write), 2
   ));
 
   a_barriers_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> barriers_q == $past(
       barriers_q
   ) + $past(
-      32'(epoch_regs_barriers)
+      32'(epoch_regs_barriers), 2
   ));
 
   a_discarded_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> discarded_q == $past(
       discarded_q
   ) + $past(
-      32'(egress_regs_discarded)
+      32'(egress_regs_discarded), 2
   ));
 
   a_errors_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> errors_q == $past(
       errors_q
   ) + $past(
-      32'(egress_regs_bus_error)
+      32'(egress_regs_bus_error), 2
   ));
 
 endmodule

@@ -23,6 +23,9 @@ module tb_persist;
   int              release_edges;
   bit              active;
   bit              before_first_reset;
+  bit              trace;
+  int              trace_drained;
+  int              trace_epoch;
 
   always #5 clk = ~clk;
 
@@ -184,6 +187,17 @@ module tb_persist;
       end
 
       cptp_model_begin_cycle(cycle);
+      if (trace) begin
+        if (aw_fire) $display("%0d l2 AW id %0d addr %h len %0d size %0d burst %0d", cycle, l2_aw.id, l2_aw.addr, l2_aw.len, l2_aw.size, l2_aw.burst);
+        if (w_fire) $display("%0d l2 W %h strb %h last %b", cycle, l2_w.data, l2_w.strb, l2_w.last);
+        if (l2_bvalid && l2_bready) $display("%0d l2 B id %0d resp %0d", cycle, l2_b.id, l2_b.resp);
+        if (mem_awvalid && mem_awready) $display("%0d mem AW id %0d addr %h len %0d", cycle, mem_aw.id, mem_aw.addr, mem_aw.len);
+        if (mem_wvalid && mem_wready) $display("%0d mem W %h strb %h last %b", cycle, mem_w.data, mem_w.strb, mem_w.last);
+        if (mem_bvalid && mem_bready) $display("%0d mem B id %0d resp %0d", cycle, mem_b.id, mem_b.resp);
+        if (barrier_fire) $display("%0d barrier kind %0d tag %0d", cycle, barrier.kind, barrier.tag);
+        if (resp_fire) $display("%0d barrier answer tag %0d error %0d", cycle, barrier_resp.tag, barrier_resp.error);
+        if (apb_done) $display("%0d APB %s %h data %h rdata %h slverr %b", cycle, pwrite ? "write" : "read", paddr, pwdata, prdata, pslverr);
+      end
       if (apb_done) begin
         void'(cptp_model_apb_check(int'(pwrite), int'(paddr), pwdata, int'(pstrb), prdata,
                                    int'(pslverr)));
@@ -234,6 +248,11 @@ module tb_persist;
                                  int'(l2_wready), int'(barrier_valid), int'(barrier_ready),
                                  int'(mem_awvalid), int'(mem_wvalid), int'(barrier_resp_valid),
                                  int'(l2_bvalid), int'(irq)));
+      if (trace && (cptp_model_drained() != trace_drained || cptp_model_epoch() != trace_epoch)) begin
+        trace_drained = cptp_model_drained();
+        trace_epoch = cptp_model_epoch();
+        $display("%0d model D %0d E %0d hold %0d", cycle, trace_drained, trace_epoch, cptp_model_hold());
+      end
       if (mem_awvalid && first_mem_awvalid_cycle == 0) first_mem_awvalid_cycle = cycle;
       if (barrier_resp_valid && last_resp_valid_cycle == 0) last_resp_valid_cycle = cycle;
       text = cptp_model_message();
@@ -1110,6 +1129,7 @@ module tb_persist;
     foreach (tag_owed[i]) tag_owed[i] = 0;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME");
+    trace = $test$plusargs("trace");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("writes=%d", writes_per_test)) writes_per_test = 2000;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3_000_000;

@@ -146,7 +146,8 @@ module tb_persist_mem
         end
       end
       if (mem_wvalid && mem_wready) begin
-        automatic int index = -1;
+        int index;
+        index = -1;
         foreach (outstanding[i]) begin
           if (index < 0 && outstanding[i].beats_got < outstanding[i].beats) index = i;
         end
@@ -154,7 +155,8 @@ module tb_persist_mem
         else take_beat(index);
       end
       if (mem_bvalid && mem_bready) begin
-        automatic longint unsigned latency = cycle - outstanding[b_index].aw_cycle;
+        longint unsigned latency;
+        latency = cycle - outstanding[b_index].aw_cycle;
         if (latency > longest_latency) longest_latency = int'(latency);
         if (outstanding[b_index].resp != RESP_OKAY) error_bs++;
         for (int i = 0; i < b_index; i++) begin
@@ -199,8 +201,10 @@ module tb_persist_mem
       mem_wready <= chance(w_ready_percent);
       if (!b_held) begin
         int candidates[$];
+        candidates.delete();
         foreach (outstanding[i]) begin
-          automatic bit older_same_id = 0;
+          bit older_same_id;
+          older_same_id = 0;
           for (int j = 0; j < i; j++) begin
             if (outstanding[j].id == outstanding[i].id) older_same_id = 1;
           end

@@ -923,6 +923,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
                          int resp_valid, int l2_bvalid, int irq)
 {
     int eligible = 0;
+    const write_t *eligible_write = NULL;
     int answerable = 0;
     int owing_beats = 0;
 
@@ -992,6 +993,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
         if (w->beats_in < w->beats) owing_beats = 1;
         if (!w->issued && !local_answer(w) && w->beats_in == w->beats && predecessors &&
             (!w->persistent || w->epoch == m.d)) {
+            if (!eligible) eligible_write = w;
             eligible = 1;
         }
         if (oldest_of_id(w->id) == i && w->beats_in == w->beats &&
@@ -1001,8 +1003,10 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     }
     if (eligible && trackers_upper() < NUM_TRACKERS && !mem_awvalid && !mem_wvalid) {
         if (++m.issue_wait > CPTP_ISSUE_BOUND) {
-            fail("a write eligible for issue has waited %d cycles with the downstream idle and trackers free",
-                 m.issue_wait);
+            fail("write ID %d addr %#llx (%s, epoch %d, accepted in cycle %llu) may be issued but has waited %d cycles with the downstream idle and trackers free (D %d, E %d)",
+                 eligible_write->id, (unsigned long long)eligible_write->addr,
+                 eligible_write->persistent ? "persistent" : "not persistent", stamp(eligible_write->epoch),
+                 (unsigned long long)eligible_write->accept_cycle, m.issue_wait, stamp(m.d), stamp(m.e));
             m.issue_wait = 0;
         }
     } else {

@@ -640,7 +640,7 @@ xcheck:
 # the wall-clock limit) fails the target.
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_JOBS := walker shootdown fill_race
+FORMAL_JOBS := walker shootdown fill_race persist_order
 
 .PHONY: formal
 

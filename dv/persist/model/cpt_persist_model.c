@@ -42,11 +42,13 @@
 #define MAX_MESSAGES 64
 #define MAX_EARLY 64
 
-/* Hold begins from the B stage or the watchdog, whose cycle the
-   specification leaves open. A persistent write of epoch F or earlier whose
-   AW handshake falls within this many cycles of the hold's first cycle may be
-   forwarded or discarded, and the model takes whichever the block does. */
-#define HOLD_SLACK 2
+/* Hold holds from the second cycle after a failing B handshake, exactly. A
+   watchdog expiry counts from the write's issue, and the tracker may be taken
+   a cycle or more before the AW handshake that the testbench sees, so a
+   persistent write of epoch F or earlier whose AW handshake falls within this
+   many cycles of a watchdog hold's first cycle may be forwarded or discarded,
+   and the model takes whichever the block does. */
+#define WATCHDOG_SLACK 2
 
 enum { CONSUMER_PORT = 0, CONSUMER_DRAIN = 1 };
 
@@ -116,6 +118,8 @@ static struct {
     uint64_t hold_pending_epoch;
     uint64_t hold_pending_cycle;
     uint64_t hold_start;
+    int hold_slack;
+    int hold_pending_slack;
     int hold_seen;
     int resume;
     uint32_t command_pending;
@@ -524,8 +528,9 @@ static void log_failure(const write_t *w, int cause)
 }
 
 /* Hold is applied at the end of the given cycle and holds from the next */
-static void enter_hold(uint64_t epoch, uint64_t cycle)
+static void enter_hold(uint64_t epoch, uint64_t cycle, int slack)
 {
+    if (!m.hold_pending || slack > m.hold_pending_slack) m.hold_pending_slack = slack;
     if (m.hold_pending) {
         if (epoch < m.hold_pending_epoch) m.hold_pending_epoch = epoch;
     } else {
@@ -561,7 +566,7 @@ int cptp_model_mem_b(int id, int resp)
             m.flag[epoch_index(w->epoch)] = 1;
             m.irq_status |= CPTP_IRQ_WRITE_ERROR;
             log_failure(w, resp);
-            enter_hold(w->epoch, m.cycle + 1);
+            enter_hold(w->epoch, m.cycle + 1, 0);
         }
     }
     return m.failures;
@@ -605,7 +610,7 @@ int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lo
     if (w->persistent) {
         m.persist_writes++;
         m.stat[CPTP_STAT_PERSISTENT]++;
-        if (m.hold && m.cycle < m.hold_start + HOLD_SLACK && w->epoch <= m.failed_epoch) {
+        if (m.hold && m.cycle < m.hold_start + m.hold_slack && w->epoch <= m.failed_epoch) {
             w->undecided = 1;
             m.owed[epoch_index(w->epoch)]++;
         } else if (m.hold) {
@@ -823,6 +828,7 @@ static void apply_hold(void)
     if (!m.hold) {
         m.stat[CPTP_STAT_HOLDS]++;
         m.hold_start = m.cycle + 1;
+        m.hold_slack = m.hold_pending_slack;
         m.hold_seen = 1;
     }
     m.hold = 1;
@@ -830,7 +836,7 @@ static void apply_hold(void)
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
         if (w->persistent && !w->discard && !w->issued && w->epoch <= failed &&
-            w->accept_cycle + HOLD_SLACK > m.hold_start) {
+            w->accept_cycle + m.hold_slack > m.hold_start) {
             w->undecided = 1;
         }
         if (w->persistent && !w->discard && !w->issued && w->epoch > failed) {
@@ -914,7 +920,7 @@ static void watchdog(void)
     if (oldest->persistent) {
         m.flag[epoch_index(oldest->epoch)] = 1;
         log_failure(oldest, 1);
-        enter_hold(oldest->epoch, m.cycle);
+        enter_hold(oldest->epoch, m.cycle, WATCHDOG_SLACK);
     }
 }
 
@@ -925,6 +931,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     int eligible = 0;
     const write_t *eligible_write = NULL;
     int answerable = 0;
+    const write_t *answerable_write = NULL;
     int owing_beats = 0;
 
     /* commands, taken after the port barrier of this cycle */
@@ -998,6 +1005,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
         }
         if (oldest_of_id(w->id) == i && w->beats_in == w->beats &&
             ((local_answer(w) && trackers_lower() < NUM_TRACKERS) || w->b_done)) {
+            if (!answerable) answerable_write = w;
             answerable = 1;
         }
     }
@@ -1014,7 +1022,10 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     }
     if (answerable && !l2_bvalid) {
         if (++m.answer_wait > CPTP_ANSWER_BOUND) {
-            fail("a write whose answer is due has had no upstream B for %d cycles", m.answer_wait);
+            fail("write ID %d addr %#llx (%s, accepted in cycle %llu) is owed its upstream B, and none has come for %d cycles",
+                 answerable_write->id, (unsigned long long)answerable_write->addr,
+                 answerable_write->malformed ? "malformed" : (answerable_write->discard ? "discarded in hold" : "forwarded, downstream B seen"),
+                 (unsigned long long)answerable_write->accept_cycle, m.answer_wait);
             m.answer_wait = 0;
         }
     } else {

@@ -229,15 +229,17 @@ module cpt_persist_slots
   end
 
   // Oldest first
+  // Exactly one bit of pick_onehot is set when any slot is eligible. We still
+  // encode it by priority, so a pick is always an eligible slot.
   always_comb begin
     pick_slot = '0;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
       pick_onehot[i] = eligible[i] && !(|(eligible & older_q[i]));
       if (pick_onehot[i]) begin
-        pick_slot = pick_slot | SLOT_W'(i);
+        pick_slot = SLOT_W'(i);
       end
     end
-    pick_any = |eligible;
+    pick_any = |pick_onehot;
   end
 
   assign pick_load = !pick_valid_q || egress_slots_issued_valid;

@@ -135,9 +135,6 @@ module cpt_persist_regs
   logic                                   irq_status_write;
   logic                                   log_write;
   logic                                   log_clear;
-  logic         [        PAPB_DATA_W-1:0] strobe_mask;
-  logic         [          TIMEOUT_W-1:0] timeout_merged;
-  logic         [              IRQ_W-1:0] irq_enable_merged;
 
   logic                                   resume_q;
   logic                                   drain_q;
@@ -212,16 +209,6 @@ module cpt_persist_regs
   assign control_write = write_ok && (paddr == ADDR_CONTROL);
   assign timeout_write = write_ok && (paddr == ADDR_TIMEOUT);
   assign irq_enable_write = write_ok && (paddr == ADDR_IRQ_ENABLE);
-  // Partial writes change the strobed bytes only
-  for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_strobe
-    assign strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};
-  end
-
-  assign timeout_merged = (timeout_q & ~strobe_mask[TIMEOUT_W-1:0]) |
-      (pwdata[TIMEOUT_W-1:0] & strobe_mask[TIMEOUT_W-1:0]);
-  assign irq_enable_merged = (irq_enable_q & ~strobe_mask[IRQ_W-1:0]) |
-      (pwdata[IRQ_W-1:0] & strobe_mask[IRQ_W-1:0]);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_enable_q <= 1'b0;
@@ -231,11 +218,13 @@ module cpt_persist_regs
       if (control_write && pstrb[0]) begin
         order_enable_q <= pwdata[0];
       end
-      if (timeout_write) begin
-        timeout_q <= timeout_merged;
+      for (int byte_index = 0; byte_index < TIMEOUT_W / 8; byte_index++) begin
+        if (timeout_write && pstrb[byte_index]) begin
+          timeout_q[byte_index*8+:8] <= pwdata[byte_index*8+:8];
+        end
       end
-      if (irq_enable_write) begin
-        irq_enable_q <= irq_enable_merged;
+      if (irq_enable_write && pstrb[0]) begin
+        irq_enable_q <= pwdata[IRQ_W-1:0];
       end
     end
   end
@@ -245,14 +234,19 @@ module cpt_persist_regs
 
   // Windows
   for (genvar window = 0; window < NUM_WINDOWS; window++) begin : g_window
-    logic                 selected;
-    logic [PAGE_LO_W-1:0] base_lo_merged;
-    logic [PAGE_HI_W-1:0] base_hi_merged;
-    logic                 enable_merged;
-    logic [PAGE_LO_W-1:0] limit_lo_merged;
-    logic [PAGE_HI_W-1:0] limit_hi_merged;
+    logic       selected;
+    logic [3:0] base_lo_write;
+    logic [1:0] base_hi_write;
+    logic       enable_write;
+    logic [3:0] limit_lo_write;
+    logic [1:0] limit_hi_write;
 
     assign selected = write_ok && window_address && (window_index == window);
+    assign base_lo_write = {4{selected && (window_word == WINDOW_BASE_LO)}} & pstrb;
+    assign base_hi_write = {2{selected && (window_word == WINDOW_BASE_HI)}} & pstrb[1:0];
+    assign enable_write = selected && (window_word == WINDOW_BASE_HI) && pstrb[3];
+    assign limit_lo_write = {4{selected && (window_word == WINDOW_LIMIT_LO)}} & pstrb;
+    assign limit_hi_write = {2{selected && (window_word == WINDOW_LIMIT_HI)}} & pstrb[1:0];
 
     assign window_read[window][WINDOW_BASE_LO] = base_lo_q[window];
     assign window_read[window][WINDOW_BASE_HI] = {
@@ -261,14 +255,8 @@ module cpt_persist_regs
     assign window_read[window][WINDOW_LIMIT_LO] = limit_lo_q[window];
     assign window_read[window][WINDOW_LIMIT_HI] = PAPB_DATA_W'(limit_hi_q[window]);
 
-    assign base_lo_merged = (base_lo_q[window] & ~strobe_mask) | (pwdata & strobe_mask);
-    assign base_hi_merged = (base_hi_q[window] & ~strobe_mask[PAGE_HI_W-1:0]) |
-        (pwdata[PAGE_HI_W-1:0] & strobe_mask[PAGE_HI_W-1:0]);
-    assign enable_merged = pstrb[3] ? pwdata[WINDOW_ENABLE_BIT] : window_enable_q[window];
-    assign limit_lo_merged = (limit_lo_q[window] & ~strobe_mask) | (pwdata & strobe_mask);
-    assign limit_hi_merged = (limit_hi_q[window] & ~strobe_mask[PAGE_HI_W-1:0]) |
-        (pwdata[PAGE_HI_W-1:0] & strobe_mask[PAGE_HI_W-1:0]);
-
+    // Each strobed byte is written alone, so every byte is an enabled bank
+    // of its own and needs no merge with the old value
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         base_lo_q[window] <= '0;
@@ -277,18 +265,28 @@ module cpt_persist_regs
         limit_lo_q[window] <= '0;
         limit_hi_q[window] <= '0;
       end else begin
-        if (selected && (window_word == WINDOW_BASE_LO)) begin
-          base_lo_q[window] <= base_lo_merged;
+        for (int byte_index = 0; byte_index < 4; byte_index++) begin
+          if (base_lo_write[byte_index]) begin
+            base_lo_q[window][byte_index*8+:8] <= pwdata[byte_index*8+:8];
+          end
+          if (limit_lo_write[byte_index]) begin
+            limit_lo_q[window][byte_index*8+:8] <= pwdata[byte_index*8+:8];
+          end
         end
-        if (selected && (window_word == WINDOW_BASE_HI)) begin
-          base_hi_q[window] <= base_hi_merged;
-          window_enable_q[window] <= enable_merged;
+        if (base_hi_write[0]) begin
+          base_hi_q[window][7:0] <= pwdata[7:0];
         end
-        if (selected && (window_word == WINDOW_LIMIT_LO)) begin
-          limit_lo_q[window] <= limit_lo_merged;
+        if (base_hi_write[1]) begin
+          base_hi_q[window][PAGE_HI_W-1:8] <= pwdata[PAGE_HI_W-1:8];
         end
-        if (selected && (window_word == WINDOW_LIMIT_HI)) begin
-          limit_hi_q[window] <= limit_hi_merged;
+        if (enable_write) begin
+          window_enable_q[window] <= pwdata[WINDOW_ENABLE_BIT];
+        end
+        if (limit_hi_write[0]) begin
+          limit_hi_q[window][7:0] <= pwdata[7:0];
+        end
+        if (limit_hi_write[1]) begin
+          limit_hi_q[window][PAGE_HI_W-1:8] <= pwdata[PAGE_HI_W-1:8];
         end
       end
     end

@@ -61,7 +61,7 @@ module cpt_persist_buffer
     logic [BEAT_STORE_W-1:0] words;
     words = '0;
     for (int i = 0; i < NOISE_WORDS; i++) begin
-      words = {words[BEAT_STORE_W-33:0], 32'($urandom)};
+      words = {words[BEAT_STORE_W-33:0], $urandom};
     end
     return {BEAT_STORE_W{1'bx}} ^ words;
   endfunction

@@ -5,10 +5,10 @@
 // data buffer one beat per cycle through a two-entry output queue, so the
 // one-cycle read latency never leaves a bubble between writes. Local answers
 // (malformed, or discarded in hold) take a tracker that is already done with
-// SLVERR. Trackers sit in a ring in issue order: a downstream B goes to the
-// oldest outstanding tracker of its ID, and the upstream B takes the oldest
-// done tracker that is first of its ID. A watchdog ages the oldest outstanding
-// tracker against TIMEOUT.
+// SLVERR. Trackers form a queue in issue order that closes up when one leaves,
+// so age is the position: a downstream B goes to the lowest outstanding
+// tracker of its ID, and the upstream B takes the lowest done tracker that is
+// first of its ID. A watchdog ages the oldest outstanding tracker.
 
 module cpt_persist_egress
   import cpt_persist_pkg::*;
@@ -63,7 +63,7 @@ module cpt_persist_egress
   localparam int unsigned JOB_PTR_W = 2;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_PTR_W = 1;
-  localparam int unsigned RING_W = TRACKER_W + 1;
+  localparam int unsigned COUNT_W = TRACKER_W + 1;
 
   // One forwarded write waiting for its W beats
   typedef struct packed {
@@ -87,20 +87,12 @@ module cpt_persist_egress
     resp_e                resp;
   } tracker_t;
 
-  // Oldest set bit of a ring whose oldest position is head
-  function automatic logic [TRACKER_W-1:0] oldest(input logic [NUM_TRACKERS-1:0] candidates,
-                                                  input logic [TRACKER_W-1:0] head);
-    logic [NUM_TRACKERS-1:0] upper;
+  // Lowest set bit, which is the oldest tracker
+  function automatic logic [TRACKER_W-1:0] lowest(input logic [NUM_TRACKERS-1:0] candidates);
     logic [TRACKER_W-1:0] index;
-    upper = candidates & ({NUM_TRACKERS{1'b1}} << head);
     index = '0;
     for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
       if (candidates[t]) begin
-        index = TRACKER_W'(t);
-      end
-    end
-    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
-      if (upper[t]) begin
         index = TRACKER_W'(t);
       end
     end
@@ -111,7 +103,6 @@ module cpt_persist_egress
   logic take_forward;
   logic take_local;
   logic tracker_space;
-  logic [RING_W-1:0] tracker_used;
 
   paxi_aw_t aw_q[AW_DEPTH];
   logic [AW_PTR_W-1:0] aw_head_q;
@@ -141,11 +132,16 @@ module cpt_persist_egress
   logic w_fire;
 
   tracker_t tracker_q[NUM_TRACKERS];
-  logic [NUM_TRACKERS-1:0] valid_q;
+  logic [COUNT_W-1:0] count_q;
+  logic [NUM_TRACKERS-1:0] valid;
   logic [NUM_TRACKERS-1:0] done_q;
   logic [NUM_TRACKERS-1:0] first_q;
-  logic [RING_W-1:0] ring_head_q;
-  logic [RING_W-1:0] ring_tail_q;
+  tracker_t tracker_d[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] done_d;
+  logic [NUM_TRACKERS-1:0] first_d;
+  tracker_t tracker_held[NUM_TRACKERS];
+  logic [NUM_TRACKERS-1:0] done_held;
+  logic [NUM_TRACKERS-1:0] first_held;
   logic [TRACKER_W-1:0] alloc_index;
   tracker_t alloc_tracker;
   logic [NUM_TRACKERS-1:0] alloc_id_match;
@@ -179,7 +175,7 @@ module cpt_persist_egress
   logic [TIMEOUT_W-1:0] watch_age;
   logic watch_expire;
   logic watch_have_q;
-  logic [TRACKER_W-1:0] watch_index_q;
+  logic watch_done_q;
   logic [TIMEOUT_W-1:0] watch_age_q;
   logic watch_fired_q;
   logic expiry_valid_q;
@@ -188,11 +184,7 @@ module cpt_persist_egress
   logic expiry_persistent_q;
 
   // Pick take
-  assign tracker_used = ring_tail_q - ring_head_q;
-  // A full ring whose oldest entry has just been freed takes the new tracker
-  // there, because the head moves on in the same cycle.
-  assign tracker_space = tracker_used != RING_W'(NUM_TRACKERS)
-      || !valid_q[ring_head_q[TRACKER_W-1:0]];
+  assign tracker_space = count_q != COUNT_W'(NUM_TRACKERS);
   assign take = slots_egress_pick_valid && tracker_space
       && (slots_egress_pick_local
           || (aw_count_q != (AW_PTR_W + 1)'(AW_DEPTH) && job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH)));
@@ -332,7 +324,13 @@ module cpt_persist_egress
   assign egress_slots_freed_slot = out_head.slot;
 
   // Tracker allocation in issue order
-  assign alloc_index = ring_tail_q[TRACKER_W-1:0];
+  assign alloc_index = count_q[TRACKER_W-1:0];
+
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      valid[t] = COUNT_W'(t) < count_q;
+    end
+  end
 
   always_comb begin
     alloc_tracker.id = slots_egress_pick_write.aw.id;
@@ -341,7 +339,7 @@ module cpt_persist_egress
     alloc_tracker.local_answer = slots_egress_pick_local;
     alloc_tracker.resp = slots_egress_pick_local ? RESP_SLVERR : RESP_OKAY;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      alloc_id_match[t] = valid_q[t] && tracker_q[t].id == slots_egress_pick_write.aw.id;
+      alloc_id_match[t] = valid[t] && tracker_q[t].id == slots_egress_pick_write.aw.id;
     end
   end
 
@@ -351,70 +349,86 @@ module cpt_persist_egress
 
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      b_candidates[t] = valid_q[t] && !done_q[t] && !tracker_q[t].local_answer
+      b_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer
           && tracker_q[t].id == mem_b.id;
     end
   end
 
   assign b_found = |b_candidates;
-  assign b_index = oldest(b_candidates, ring_head_q[TRACKER_W-1:0]);
+  assign b_index = lowest(b_candidates);
 
   // Upstream B: oldest done tracker that is first of its ID
-  assign up_candidates = valid_q & done_q & first_q;
+  assign up_candidates = valid & done_q & first_q;
   assign up_found = |up_candidates;
-  assign up_index = oldest(up_candidates, ring_head_q[TRACKER_W-1:0]);
+  assign up_index = lowest(up_candidates);
   assign up_load = up_found && (!up_valid_q || l2_bready);
 
   // The next tracker of a freed tracker's ID becomes first one cycle later.
   // Until then that ID has no first tracker, so nothing of it can leave.
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      refresh_candidates[t] = valid_q[t] && tracker_q[t].id == refresh_id_q;
+      refresh_candidates[t] = valid[t] && tracker_q[t].id == refresh_id_q;
     end
   end
 
   assign refresh_found = refresh_valid_q && (|refresh_candidates);
-  assign refresh_index = oldest(refresh_candidates, ring_head_q[TRACKER_W-1:0]);
+  assign refresh_index = lowest(refresh_candidates);
+
+  // Tracker updates in place, then the queue closes up over a leaving tracker.
+  // A B, a refresh and an allocation never touch the tracker that leaves.
+  always_comb begin
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      tracker_held[t] = tracker_q[t];
+      done_held[t] = done_q[t];
+      first_held[t] = first_q[t];
+    end
+    if (take) begin
+      tracker_held[alloc_index] = alloc_tracker;
+      done_held[alloc_index] = slots_egress_pick_local;
+      first_held[alloc_index] = !(|alloc_id_match);
+    end
+    if (b_fire && b_found) begin
+      done_held[b_index] = 1'b1;
+      tracker_held[b_index].resp = mem_b.resp;
+    end
+    if (refresh_found) begin
+      first_held[refresh_index] = 1'b1;
+    end
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (up_load && TRACKER_W'(t) >= up_index) begin
+        if (t == NUM_TRACKERS - 1) begin
+          tracker_d[t] = '0;
+          done_d[t] = 1'b0;
+          first_d[t] = 1'b0;
+        end else begin
+          tracker_d[t] = tracker_held[t+1];
+          done_d[t] = done_held[t+1];
+          first_d[t] = first_held[t+1];
+        end
+      end else begin
+        tracker_d[t] = tracker_held[t];
+        done_d[t] = done_held[t];
+        first_d[t] = first_held[t];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int t = 0; t < NUM_TRACKERS; t++) begin
         tracker_q[t] <= '0;
       end
-      valid_q <= '0;
       done_q  <= '0;
       first_q <= '0;
+      count_q <= '0;
     end else begin
-      if (take) begin
-        tracker_q[alloc_index] <= alloc_tracker;
-        valid_q[alloc_index] <= 1'b1;
-        done_q[alloc_index] <= slots_egress_pick_local;
-        first_q[alloc_index] <= !(|alloc_id_match);
+      for (int t = 0; t < NUM_TRACKERS; t++) begin
+        tracker_q[t] <= tracker_d[t];
       end
-      if (b_fire && b_found) begin
-        done_q[b_index] <= 1'b1;
-        tracker_q[b_index].resp <= mem_b.resp;
-      end
-      if (up_load) begin
-        valid_q[up_index] <= 1'b0;
-        first_q[up_index] <= 1'b0;
-      end
-      if (refresh_found) begin
-        first_q[refresh_index] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_head_q <= '0;
-      ring_tail_q <= '0;
-    end else begin
-      if (ring_head_q != ring_tail_q && !valid_q[ring_head_q[TRACKER_W-1:0]]) begin
-        ring_head_q <= ring_head_q + 1'b1;
-      end
-      if (take) begin
-        ring_tail_q <= ring_tail_q + 1'b1;
+      done_q  <= done_d;
+      first_q <= first_d;
+      if (take != up_load) begin
+        count_q <= take ? count_q + 1'b1 : count_q - 1'b1;
       end
     end
   end
@@ -477,13 +491,15 @@ module cpt_persist_egress
   // Watchdog over the oldest outstanding tracker
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      watch_candidates[t] = valid_q[t] && !done_q[t] && !tracker_q[t].local_answer;
+      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer;
     end
   end
 
   assign watch_found = |watch_candidates;
-  assign watch_index = oldest(watch_candidates, ring_head_q[TRACKER_W-1:0]);
-  assign watch_same = watch_have_q && watch_found && watch_index == watch_index_q;
+  assign watch_index = lowest(watch_candidates);
+  // The oldest outstanding tracker only changes when it gets its B, because
+  // every other one is younger. Positions move, so we follow that event.
+  assign watch_same = watch_have_q && !watch_done_q && watch_found;
   assign watch_age = watch_same ? watch_age_q + 1'b1 : '0;
   assign watch_expire = regs_egress_timeout != '0 && watch_found
       && watch_age == regs_egress_timeout && !(watch_same && watch_fired_q);
@@ -491,7 +507,7 @@ module cpt_persist_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_have_q        <= 1'b0;
-      watch_index_q       <= '0;
+      watch_done_q        <= 1'b0;
       watch_age_q         <= '0;
       watch_fired_q       <= 1'b0;
       expiry_valid_q      <= 1'b0;
@@ -500,7 +516,7 @@ module cpt_persist_egress
       expiry_persistent_q <= 1'b0;
     end else begin
       watch_have_q   <= watch_found;
-      watch_index_q  <= watch_index;
+      watch_done_q <= b_fire && b_found && watch_found && b_index == watch_index;
       watch_age_q    <= watch_age;
       watch_fired_q  <= (watch_same && watch_fired_q) || watch_expire;
       expiry_valid_q <= watch_expire;

@@ -29,8 +29,8 @@ module cpt_persist_egress_checker
     // Internal
     input logic                            take,
     input logic                            tracker_space,
-    input logic         [     TRACKER_W:0] tracker_used,
-    input logic         [NUM_TRACKERS-1:0] valid_q,
+    input logic         [     TRACKER_W:0] count_q,
+    input logic         [NUM_TRACKERS-1:0] valid,
     input logic         [NUM_TRACKERS-1:0] done_q,
     input logic         [NUM_TRACKERS-1:0] first_q,
     input logic         [   TRACKER_W-1:0] alloc_index,
@@ -43,55 +43,62 @@ module cpt_persist_egress_checker
     input logic         [             1:0] aw_count_q
 );
 
-  localparam int unsigned SEQ_W = TRACKER_W;
-
   logic up_q;
   logic w_fire;
   logic b_fire;
-  logic l2_b_fire;
-  logic [NUM_PAXI_IDS-1:0][SEQ_W-1:0] issue_seq_q;
-  logic [NUM_PAXI_IDS-1:0][SEQ_W-1:0] leave_seq_q;
-  logic [NUM_TRACKERS-1:0][SEQ_W-1:0] tracker_seq_q;
-  logic [NUM_TRACKERS-1:0][PAXI_ID_W-1:0] tracker_id_q;
-  logic [PAXI_ID_W-1:0] up_id_q;
-  logic [SEQ_W-1:0] up_seq_q;
+  logic older_same_id;
+  logic [NUM_TRACKERS-1:0][PAXI_ID_W-1:0] id_order_q;
+  logic [NUM_TRACKERS-1:0][PAXI_ID_W-1:0] id_order_d;
+  logic [TRACKER_W:0] id_count_q;
+  logic [TRACKER_W:0] id_count_d;
   logic [BEAT_W:0] beat_q;
   logic [BEAT_W-1:0] len_q[$];
 
   assign w_fire = mem_wvalid && mem_wready;
   assign b_fire = mem_bvalid && mem_bready;
-  assign l2_b_fire = l2_bvalid && l2_bready;
+
+  // Our own copy of the tracker IDs in issue order
+  always_comb begin
+    id_order_d = id_order_q;
+    id_count_d = id_count_q;
+    if (up_load) begin
+      for (int t = 0; t < NUM_TRACKERS - 1; t++) begin
+        if (TRACKER_W'(t) >= up_index) begin
+          id_order_d[t] = id_order_d[t+1];
+        end
+      end
+      id_count_d = id_count_d - 1'b1;
+    end
+    if (take) begin
+      id_order_d[id_count_d[TRACKER_W-1:0]] = slots_egress_pick_write.aw.id;
+      id_count_d = id_count_d + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_order_q <= '0;
+      id_count_q <= '0;
+    end else begin
+      id_order_q <= id_order_d;
+      id_count_q <= id_count_d;
+    end
+  end
+
+  always_comb begin
+    older_same_id = 1'b0;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (TRACKER_W'(t) < up_index && id_order_q[t] == id_order_q[up_index]) begin
+        older_same_id = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       up_q <= 1'b0;
     end else begin
       up_q <= 1'b1;
-    end
-  end
-
-  // Per-ID sequence numbers: at issue, and as each B leaves upstream
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_seq_q <= '0;
-      leave_seq_q <= '0;
-      tracker_seq_q <= '0;
-      tracker_id_q <= '0;
-      up_id_q <= '0;
-      up_seq_q <= '0;
-    end else begin
-      if (take) begin
-        issue_seq_q[slots_egress_pick_write.aw.id] <= issue_seq_q[slots_egress_pick_write.aw.id] + 1'b1;
-        tracker_seq_q[alloc_index] <= issue_seq_q[slots_egress_pick_write.aw.id];
-        tracker_id_q[alloc_index] <= slots_egress_pick_write.aw.id;
-      end
-      if (up_load) begin
-        up_id_q  <= tracker_id_q[up_index];
-        up_seq_q <= tracker_seq_q[up_index];
-      end
-      if (l2_b_fire) begin
-        leave_seq_q[l2_b.id] <= leave_seq_q[l2_b.id] + 1'b1;
-      end
     end
   end
 
@@ -152,7 +159,7 @@ module cpt_persist_egress_checker
   // Picks
   a_take_needs_tracker :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    take |-> slots_egress_pick_valid && tracker_space && !valid_q[alloc_index]);
+    take |-> slots_egress_pick_valid && tracker_space && !valid[alloc_index]);
 
   a_issued_is_take :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);
@@ -168,23 +175,26 @@ module cpt_persist_egress_checker
 
   a_b_to_outstanding :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    b_fire && b_found |-> valid_q[b_index] && !done_q[b_index]);
+    b_fire && b_found |-> valid[b_index] && !done_q[b_index]);
 
   a_free_once :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    up_load |-> valid_q[up_index] && done_q[up_index] && first_q[up_index]);
+    up_load |-> valid[up_index] && done_q[up_index] && first_q[up_index]);
+
+  a_tracker_count :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) count_q == id_count_q);
 
   a_tracker_bound :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    tracker_used <= (TRACKER_W + 1)'(NUM_TRACKERS));
+    count_q <= (TRACKER_W + 1)'(NUM_TRACKERS));
 
   a_first_only_valid :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) (first_q & ~valid_q) == '0);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) (first_q & ~valid) == '0);
 
-  // Upstream B in each ID's issue order
+  // Upstream B in each ID's issue order: trackers sit in issue order, so the
+  // one that leaves has no older tracker of its ID
   a_b_id_order :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    l2_b_fire |-> l2_b.id == up_id_q && up_seq_q == leave_seq_q[l2_b.id]);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) up_load |-> !older_same_id && {1'b0, up_index} < id_count_q);
 
   // Queues
   a_out_bound :
@@ -198,7 +208,7 @@ module cpt_persist_egress_checker
 
   c_trackers_full :
   cover property (@(posedge clk) disable iff (!up_q || !rst_n)
-    tracker_used == (TRACKER_W + 1)'(NUM_TRACKERS));
+    count_q == (TRACKER_W + 1)'(NUM_TRACKERS));
 
   c_w_back_to_back :
   cover property (@(posedge clk) disable iff (!up_q || !rst_n) w_fire && mem_w.last ##1 w_fire);

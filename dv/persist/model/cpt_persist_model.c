@@ -65,6 +65,7 @@ typedef struct {
     int malformed;
     int discard;
     int undecided;
+    int late_owed; /* discarded, local answer not yet seen upstream */
     uint64_t epoch; /* absolute; the stamp is its low four bits */
     int issued;
     int issue_number;
@@ -86,6 +87,7 @@ typedef struct {
     int open;        /* holds a queue entry */
     int answered;    /* response seen */
     int due;         /* answer may be given */
+    int deadline_set;
     int expect_error;
     uint64_t deadline;
     int order_strict; /* ORDER answer owed in the cycle after its handshake */
@@ -106,6 +108,8 @@ static struct {
 
     /* epochs */
     uint64_t e, d;
+    uint64_t d_late; /* D if every discarded write stayed owed until its upstream B */
+    int late[EPOCH_RING];
     int close_pending;
     int owed[EPOCH_RING];
     int flag[EPOCH_RING];
@@ -224,6 +228,16 @@ int cptp_model_malformed(uint64_t addr, int len, int size, int burst)
 }
 
 static int local_answer(const write_t *w) { return w->malformed || w->discard; }
+
+/* The block lowers a discarded write's count when it takes the local answer,
+   which the ports show only as the upstream B, so answer deadlines wait for
+   that while the early-answer checks do not */
+static void mark_discard(write_t *w)
+{
+    w->discard = 1;
+    w->late_owed = 1;
+    m.late[(int)(w->epoch % EPOCH_RING)]++;
+}
 
 /* A write whose issue or local answer is done, as the per-ID rule sees it */
 static int passed(const write_t *w)
@@ -367,6 +381,7 @@ int cptp_model_l2_b(int id, int resp)
              w->malformed ? "malformed" : (w->discard ? "discarded in hold" : "forwarded"),
              w->persistent ? ", persistent" : "", resp, expect);
     }
+    if (w->late_owed) m.late[epoch_index(w->epoch)]--;
     remove_live(index);
     return m.failures;
 }
@@ -614,7 +629,7 @@ int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lo
             w->undecided = 1;
             m.owed[epoch_index(w->epoch)]++;
         } else if (m.hold) {
-            w->discard = 1;
+            mark_discard(w);
             m.discarded++;
             m.flag[epoch_index(w->epoch)] = 1;
             m.stat[CPTP_STAT_DISCARDED]++;
@@ -685,6 +700,7 @@ int cptp_model_barrier(int kind, int tag)
     if (m.hold) {
         b->due = 1;
         b->expect_error = kind == CPTP_BARRIER_DURABLE;
+        b->deadline_set = 1;
         b->deadline = m.cycle + 3;
         b->order_strict = 1;
     } else {
@@ -841,7 +857,7 @@ static void apply_hold(void)
         }
         if (w->persistent && !w->discard && !w->issued && w->epoch > failed) {
             w->undecided = 0;
-            w->discard = 1;
+            mark_discard(w);
             m.discarded++;
             m.owed[epoch_index(w->epoch)]--;
             m.flag[epoch_index(w->epoch)] = 1;
@@ -858,6 +874,7 @@ static void apply_hold(void)
         } else if (b->kind == CPTP_BARRIER_DURABLE) {
             b->due = 1;
             b->expect_error = 1;
+            b->deadline_set = 1;
             b->deadline = m.cycle + 3;
         } else if (b->answered) {
             remove_barrier(i--);
@@ -865,9 +882,12 @@ static void apply_hold(void)
     }
 }
 
+/* A failing B moves D and enters hold on the same edge, so a hold still to
+   begin keeps D short of the failed epoch and its entries get hold answers */
 static void advance_drained(void)
 {
-    while (m.d < m.e && m.owed[epoch_index(m.d)] == 0) {
+    while (m.d < m.e && m.owed[epoch_index(m.d)] == 0 &&
+           !(m.hold_pending && m.d >= m.hold_pending_epoch)) {
         uint64_t passed_epoch = m.d;
         int steps = (int)(m.e - m.d);
         m.sticky[CONSUMER_PORT] |= m.flag[epoch_index(passed_epoch)];
@@ -884,13 +904,26 @@ static void advance_drained(void)
                 b->due = 1;
                 b->expect_error = m.sticky[CONSUMER_PORT];
                 m.sticky[CONSUMER_PORT] = 0;
-                b->deadline = m.cycle + 3 + 2 * (uint64_t)steps + 8;
+                (void)steps;
             } else if (b->answered) {
                 remove_barrier(i--);
             }
         }
         m.flag[epoch_index(passed_epoch)] = 0;
         m.d++;
+    }
+
+    /* deadlines run from the late pointer */
+    while (m.d_late < m.d && m.owed[epoch_index(m.d_late)] == 0 && m.late[epoch_index(m.d_late)] == 0) {
+        int steps = (int)(m.e - m.d_late);
+        for (int i = 0; i < m.queue_count; i++) {
+            barrier_t *b = &m.queue[i];
+            if (b->due && !b->deadline_set && b->epoch == m.d_late) {
+                b->deadline_set = 1;
+                b->deadline = m.cycle + 3 + 2 * (uint64_t)steps + 8;
+            }
+        }
+        m.d_late++;
     }
 }
 
@@ -984,8 +1017,8 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
             if (!b->open) remove_barrier(i--);
             continue;
         }
-        if (b->due && resp_valid) b->deadline++;
-        if (b->due && m.cycle > b->deadline) {
+        if (b->deadline_set && resp_valid) b->deadline++;
+        if (b->deadline_set && m.cycle > b->deadline) {
             fail("DURABLE barrier tag %d (epoch %d) not answered within its bound after D passed its epoch",
                  b->tag, stamp(b->epoch));
             b->answered = 1;

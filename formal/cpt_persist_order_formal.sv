@@ -102,14 +102,11 @@ module cpt_persist_order_formal
       .ingress_epoch_persist_valid(persist_valid),
       .ingress_epoch_persist_epoch(alloc_write.epoch),
       .epoch_ingress_current      (current),
-      .epoch_ingress_hold         (),
       .egress_epoch_b_valid       (b_valid),
       .egress_epoch_b_id          ('0),
       .egress_epoch_b_epoch       (egress_b_epoch),
       .egress_epoch_b_persistent  (egress_b_persistent),
       .egress_epoch_b_resp        (b_resp),
-      .egress_epoch_local_valid   (local_valid),
-      .egress_epoch_local_epoch   (pick_write.epoch),
       .egress_epoch_expiry_valid  (expiry_valid),
       .egress_epoch_expiry_id     ('0),
       .egress_epoch_expiry_epoch  (expiry_epoch),
@@ -231,19 +228,24 @@ module cpt_persist_order_formal
     end
   end
 
-  // Owed persistent writes per epoch, counted apart from the epoch unit
-  logic [COUNT_W-1:0] owed_q[NUM_PEPOCHS];
+  // Owed persistent writes per epoch: those in a slot and not discarded, and
+  // those out downstream
+  logic [COUNT_W-1:0] owed[NUM_PEPOCHS];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int e = 0; e < NUM_PEPOCHS; e++) begin
-        owed_q[e] <= '0;
+  always_comb begin
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      owed[e] = '0;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (((u_slots.state_q[i] == 2'd1) || (u_slots.state_q[i] == 2'd2)) &&
+            u_slots.write_q[i].persistent && !u_slots.discard_q[i] && !discard[e] &&
+            (u_slots.write_q[i].epoch == PEPOCH_W'(e))) begin
+          owed[e] = owed[e] + 1'b1;
+        end
       end
-    end else begin
-      for (int e = 0; e < NUM_PEPOCHS; e++) begin
-        owed_q[e] <= owed_q[e] + COUNT_W'(persist_valid && (alloc_write.epoch == PEPOCH_W'(e)))
-            - COUNT_W'(b_valid && b_persistent && (egress_b_epoch == PEPOCH_W'(e)))
-            - COUNT_W'(local_valid && (pick_write.epoch == PEPOCH_W'(e)));
+      for (int t = 0; t < NUM_TRACKS; t++) begin
+        if (track_valid_q[t] && (track_epoch_q[t] == PEPOCH_W'(e))) begin
+          owed[e] = owed[e] + 1'b1;
+        end
       end
     end
   end
@@ -261,11 +263,11 @@ module cpt_persist_order_formal
     order_ok   = 1'b1;
     drained_ok = 1'b1;
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      if ((owed_q[e] != '0) && picked_persist &&
+      if ((owed[e] != '0) && picked_persist &&
           ((current - PEPOCH_W'(e)) > (current - pick_write.epoch))) begin
         order_ok = 1'b0;
       end
-      if ((owed_q[e] != '0) && ((PEPOCH_W'(e) - drained) > (current - drained))) begin
+      if ((owed[e] != '0) && ((PEPOCH_W'(e) - drained) > (current - drained))) begin
         drained_ok = 1'b0;
       end
     end
@@ -273,30 +275,18 @@ module cpt_persist_order_formal
 
   // Helper invariants for the induction
   // Ghost slot states match the table, the epoch counts match the owed
-  // writes, which sit in slots or trackers, and every tracker is of epoch D.
-  logic [COUNT_W-1:0] held[NUM_PEPOCHS];
-  logic               held_ok;
-  logic               slots_ok;
-  logic               tracks_ok;
+  // writes outside the epochs that hold discards, and every tracker is of
+  // epoch D.
+  logic held_ok;
+  logic slots_ok;
+  logic tracks_ok;
 
   always_comb begin
     held_ok   = 1'b1;
     slots_ok  = 1'b1;
     tracks_ok = 1'b1;
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      held[e] = '0;
-      for (int i = 0; i < NUM_SLOTS; i++) begin
-        if (((u_slots.state_q[i] == 2'd1) || (u_slots.state_q[i] == 2'd2)) &&
-            u_slots.write_q[i].persistent && (u_slots.write_q[i].epoch == PEPOCH_W'(e))) begin
-          held[e] = held[e] + 1'b1;
-        end
-      end
-      for (int t = 0; t < NUM_TRACKS; t++) begin
-        if (track_valid_q[t] && (track_epoch_q[t] == PEPOCH_W'(e))) begin
-          held[e] = held[e] + 1'b1;
-        end
-      end
-      if ((held[e] != owed_q[e]) || (u_epoch.count_q[e] != owed_q[e])) begin
+      if (!discard[e] && (u_epoch.count_q[e] != owed[e])) begin
         held_ok = 1'b0;
       end
     end
@@ -322,6 +312,7 @@ module cpt_persist_order_formal
       h_tracks : assert (tracks_ok);
       h_pick_ready : assert (!pick_valid || (u_slots.state_q[pick_slot] == 2'd2));
       h_drain_busy : assert (drain_busy_q == (u_epoch.drain_open_q || u_epoch.drain_done_q));
+      h_hold_tracks : assert (!(hold && u_epoch.failed_passed) || (track_valid_q == '0));
     end
   end
 

@@ -20,16 +20,13 @@ module cpt_persist_epoch
     input  logic                ingress_epoch_persist_valid,
     input  logic [PEPOCH_W-1:0] ingress_epoch_persist_epoch,
     output logic [PEPOCH_W-1:0] epoch_ingress_current,
-    output logic                epoch_ingress_hold,
 
-    // Downstream B, local answers and watchdog expiry
+    // Downstream B and watchdog expiry
     input logic                 egress_epoch_b_valid,
     input logic [PAXI_ID_W-1:0] egress_epoch_b_id,
     input logic [ PEPOCH_W-1:0] egress_epoch_b_epoch,
     input logic                 egress_epoch_b_persistent,
     input resp_e                egress_epoch_b_resp,
-    input logic                 egress_epoch_local_valid,
-    input logic [ PEPOCH_W-1:0] egress_epoch_local_epoch,
     input logic                 egress_epoch_expiry_valid,
     input logic [PAXI_ID_W-1:0] egress_epoch_expiry_id,
     input logic [ PEPOCH_W-1:0] egress_epoch_expiry_epoch,
@@ -66,6 +63,8 @@ module cpt_persist_epoch
   logic [PEPOCH_W-1:0] failed_q;
   logic                hold_q;
   logic                active_q;
+
+  logic [NUM_PEPOCHS-1:0] discard_epoch;
 
   // Out of reset
   // Holds barrier_ready low until the first edge after reset.
@@ -119,9 +118,12 @@ module cpt_persist_epoch
   end
 
   // Owed writes per epoch
+  // A persistent write taken in hold is discarded at once and never counted.
+  // An epoch after F in hold has only discarded writes, because none of them
+  // has been issued, so its count is cleared and its error flag set.
   logic [NUM_PEPOCHS-1:0] count_inc;
   logic [NUM_PEPOCHS-1:0] count_dec_b;
-  logic [NUM_PEPOCHS-1:0] count_dec_local;
+  logic [NUM_PEPOCHS-1:0] count_clear;
   logic [NUM_PEPOCHS-1:0] error_set;
   logic [NUM_PEPOCHS-1:0] error_q;
   logic [NUM_PEPOCHS-1:0] error_clear;
@@ -135,14 +137,15 @@ module cpt_persist_epoch
 
   always_comb begin
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      count_inc[e] = ingress_epoch_persist_valid &&
+      count_inc[e] = ingress_epoch_persist_valid && !hold_q &&
           (ingress_epoch_persist_epoch == PEPOCH_W'(e));
       count_dec_b[e] = b_persist && (egress_epoch_b_epoch == PEPOCH_W'(e));
-      count_dec_local[e] = egress_epoch_local_valid &&
-          (egress_epoch_local_epoch == PEPOCH_W'(e));
+      count_clear[e] = discard_epoch[e] && (count_q[e] != '0);
       error_set[e] = (b_failed && (egress_epoch_b_epoch == PEPOCH_W'(e))) ||
-          count_dec_local[e] ||
-          (egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e)));
+          (egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e))) ||
+          (ingress_epoch_persist_valid && hold_q &&
+           (ingress_epoch_persist_epoch == PEPOCH_W'(e))) ||
+          count_clear[e];
     end
   end
 
@@ -153,9 +156,10 @@ module cpt_persist_epoch
       end
     end else begin
       for (int e = 0; e < NUM_PEPOCHS; e++) begin
-        if (count_inc[e] || count_dec_b[e] || count_dec_local[e]) begin
-          count_q[e] <= count_q[e] + COUNT_W'(count_inc[e]) - COUNT_W'(count_dec_b[e]) -
-              COUNT_W'(count_dec_local[e]);
+        if (count_clear[e]) begin
+          count_q[e] <= '0;
+        end else if (count_inc[e] || count_dec_b[e]) begin
+          count_q[e] <= count_q[e] + COUNT_W'(count_inc[e]) - COUNT_W'(count_dec_b[e]);
         end
       end
     end
@@ -182,8 +186,8 @@ module cpt_persist_epoch
   logic               drain_advance;
   logic               drained_error;
 
-  assign drained_count = count_q[drained_q];
-  assign drained_dec = COUNT_W'(count_dec_b[drained_q]) + COUNT_W'(count_dec_local[drained_q]);
+  assign drained_count = discard_epoch[drained_q] ? '0 : count_q[drained_q];
+  assign drained_dec = COUNT_W'(count_dec_b[drained_q]);
   assign drain_advance = (drained_q != current_q) && (drained_count == drained_dec);
   assign drained_error = error_q[drained_q] || error_set[drained_q];
 
@@ -249,7 +253,6 @@ module cpt_persist_epoch
   // Once D has passed F every live epoch is after it, and the distance from D
   // no longer tells, so we check that case on its own.
   logic                   failed_passed;
-  logic [NUM_PEPOCHS-1:0] discard_epoch;
 
   assign failed_passed = failed_distance > live_span;
 
@@ -524,7 +527,6 @@ module cpt_persist_epoch
   end
 
   assign epoch_ingress_current    = current_q;
-  assign epoch_ingress_hold       = hold_q;
   assign epoch_slots_drained      = drained_q;
   assign epoch_slots_hold         = hold_q;
   assign epoch_slots_discard      = discard_epoch;

@@ -20,11 +20,10 @@ module cpt_persist_epoch_checker
     input logic                egress_epoch_b_valid,
     input logic [PEPOCH_W-1:0] egress_epoch_b_epoch,
     input logic                egress_epoch_b_persistent,
-    input logic                egress_epoch_local_valid,
-    input logic [PEPOCH_W-1:0] egress_epoch_local_epoch,
 
-    input logic [PEPOCH_W-1:0] epoch_slots_drained,
-    input logic                epoch_slots_hold,
+    input logic [   PEPOCH_W-1:0] epoch_slots_drained,
+    input logic                   epoch_slots_hold,
+    input logic [NUM_PEPOCHS-1:0] epoch_slots_discard,
 
     input logic          barrier_valid,
     input logic          barrier_ready,
@@ -48,6 +47,8 @@ module cpt_persist_epoch_checker
   assign drained = epoch_slots_drained;
 
   // Owed persistent writes, counted here from the unit's inputs
+  // Writes taken in hold are never owed, and an epoch that hold discards owes
+  // nothing.
   logic [COUNT_W-1:0] owed_q[NUM_PEPOCHS];
   logic               owed_in_range;
   logic               owed_underflow;
@@ -59,11 +60,14 @@ module cpt_persist_epoch_checker
       end
     end else begin
       for (int e = 0; e < NUM_PEPOCHS; e++) begin
-        owed_q[e] <= owed_q[e]
-            + COUNT_W'(ingress_epoch_persist_valid && (ingress_epoch_persist_epoch == PEPOCH_W'(e)))
-            - COUNT_W'(egress_epoch_b_valid && egress_epoch_b_persistent &&
-                       (egress_epoch_b_epoch == PEPOCH_W'(e)))
-            - COUNT_W'(egress_epoch_local_valid && (egress_epoch_local_epoch == PEPOCH_W'(e)));
+        if (epoch_slots_discard[e]) begin
+          owed_q[e] <= '0;
+        end else begin
+          owed_q[e] <= owed_q[e] + COUNT_W'(ingress_epoch_persist_valid && !epoch_slots_hold &&
+                                            (ingress_epoch_persist_epoch == PEPOCH_W'(e)))
+              - COUNT_W'(egress_epoch_b_valid && egress_epoch_b_persistent &&
+                         (egress_epoch_b_epoch == PEPOCH_W'(e)));
+        end
       end
     end
   end
@@ -72,14 +76,12 @@ module cpt_persist_epoch_checker
     owed_in_range  = 1'b1;
     owed_underflow = 1'b0;
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      if ((owed_q[e] != '0) && ((PEPOCH_W'(e) - drained) > (current - drained))) begin
+      if ((owed_q[e] != '0) && !epoch_slots_discard[e] &&
+          ((PEPOCH_W'(e) - drained) > (current - drained))) begin
         owed_in_range = 1'b0;
       end
     end
     if (egress_epoch_b_valid && egress_epoch_b_persistent && (owed_q[egress_epoch_b_epoch] == '0)) begin
-      owed_underflow = 1'b1;
-    end
-    if (egress_epoch_local_valid && (owed_q[egress_epoch_local_epoch] == '0)) begin
       owed_underflow = 1'b1;
     end
   end
@@ -186,10 +188,9 @@ bind cpt_persist_epoch cpt_persist_epoch_checker #(
     .egress_epoch_b_valid       (egress_epoch_b_valid),
     .egress_epoch_b_epoch       (egress_epoch_b_epoch),
     .egress_epoch_b_persistent  (egress_epoch_b_persistent),
-    .egress_epoch_local_valid   (egress_epoch_local_valid),
-    .egress_epoch_local_epoch   (egress_epoch_local_epoch),
     .epoch_slots_drained        (epoch_slots_drained),
     .epoch_slots_hold           (epoch_slots_hold),
+    .epoch_slots_discard        (epoch_slots_discard),
     .barrier_valid              (barrier_valid),
     .barrier_ready              (barrier_ready),
     .barrier                    (barrier),

@@ -46,8 +46,6 @@ module cpt_persist_egress
     output logic         [     PEPOCH_W-1:0] egress_epoch_b_epoch,
     output logic                             egress_epoch_b_persistent,
     output resp_e                            egress_epoch_b_resp,
-    output logic                             egress_epoch_local_valid,
-    output logic         [     PEPOCH_W-1:0] egress_epoch_local_epoch,
     output logic                             egress_epoch_expiry_valid,
     output logic         [    PAXI_ID_W-1:0] egress_epoch_expiry_id,
     output logic         [     PEPOCH_W-1:0] egress_epoch_expiry_epoch,
@@ -194,8 +192,6 @@ module cpt_persist_egress
   assign egress_slots_issued_valid = take;
   assign egress_slots_issued_slot = slots_egress_pick_slot;
 
-  assign egress_epoch_local_valid = take_local && slots_egress_pick_write.persistent;
-  assign egress_epoch_local_epoch = slots_egress_pick_write.epoch;
   assign egress_regs_discarded = take_local;
 
   // Downstream AW queue

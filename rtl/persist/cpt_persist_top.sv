@@ -94,8 +94,6 @@ module cpt_persist_top
   logic [PEPOCH_W-1:0] egress_epoch_b_epoch;
   logic egress_epoch_b_persistent;
   resp_e egress_epoch_b_resp;
-  logic egress_epoch_local_valid;
-  logic [PEPOCH_W-1:0] egress_epoch_local_epoch;
   logic egress_epoch_expiry_valid;
   logic [PAXI_ID_W-1:0] egress_epoch_expiry_id;
   logic [PEPOCH_W-1:0] egress_epoch_expiry_epoch;
@@ -105,7 +103,6 @@ module cpt_persist_top
 
   // Epoch unit
   logic [PEPOCH_W-1:0] epoch_ingress_current;
-  logic epoch_ingress_hold;
   logic [PEPOCH_W-1:0] epoch_slots_drained;
   logic epoch_slots_hold;
   logic [NUM_PEPOCHS-1:0] epoch_slots_discard;
@@ -228,8 +225,6 @@ module cpt_persist_top
       .egress_epoch_b_epoch     (egress_epoch_b_epoch),
       .egress_epoch_b_persistent(egress_epoch_b_persistent),
       .egress_epoch_b_resp      (egress_epoch_b_resp),
-      .egress_epoch_local_valid (egress_epoch_local_valid),
-      .egress_epoch_local_epoch (egress_epoch_local_epoch),
       .egress_epoch_expiry_valid(egress_epoch_expiry_valid),
       .egress_epoch_expiry_id   (egress_epoch_expiry_id),
       .egress_epoch_expiry_epoch(egress_epoch_expiry_epoch),
@@ -248,14 +243,11 @@ module cpt_persist_top
       .ingress_epoch_persist_valid(ingress_epoch_persist_valid),
       .ingress_epoch_persist_epoch(ingress_epoch_persist_epoch),
       .epoch_ingress_current      (epoch_ingress_current),
-      .epoch_ingress_hold         (epoch_ingress_hold),
       .egress_epoch_b_valid       (egress_epoch_b_valid),
       .egress_epoch_b_id          (egress_epoch_b_id),
       .egress_epoch_b_epoch       (egress_epoch_b_epoch),
       .egress_epoch_b_persistent  (egress_epoch_b_persistent),
       .egress_epoch_b_resp        (egress_epoch_b_resp),
-      .egress_epoch_local_valid   (egress_epoch_local_valid),
-      .egress_epoch_local_epoch   (egress_epoch_local_epoch),
       .egress_epoch_expiry_valid  (egress_epoch_expiry_valid),
       .egress_epoch_expiry_id     (egress_epoch_expiry_id),
       .egress_epoch_expiry_epoch  (egress_epoch_expiry_epoch),

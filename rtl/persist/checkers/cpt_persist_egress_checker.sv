@@ -25,7 +25,6 @@ module cpt_persist_egress_checker
     input logic                            l2_bvalid,
     input logic                            l2_bready,
     input paxi_b_t                         l2_b,
-    input logic                            egress_epoch_local_valid,
     // Internal
     input logic                            take,
     input logic                            tracker_space,
@@ -163,11 +162,6 @@ module cpt_persist_egress_checker
 
   a_issued_is_take :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);
-
-  a_local_event :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    egress_epoch_local_valid |-> take && slots_egress_pick_local &&
-      slots_egress_pick_write.persistent);
 
   // Trackers
   a_b_has_tracker :

@@ -337,7 +337,7 @@ TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog counts
 Registers
 ---------
 
-APB4, 32-bit, 12-bit address, zero wait states: ``pready`` is high in every access phase. An access to an unmapped address (including any address with ``paddr[1:0]`` not zero), a write to a read-only register and a write to ID answer PSLVERR and change nothing. A write with partial strobes writes only the strobed bytes. Reserved bits read as zero and ignore writes. The header ``rtl/cpt_persist_regs.h`` gives the offsets and fields for software.
+The registers are 32 bits wide on an APB4 port with a 12-bit address. There are no wait states, so ``pready`` is high in every access phase. An access to an unmapped address (including any address with ``paddr[1:0]`` not zero), a write to a read-only register and a write to ID answer PSLVERR and change nothing. A write with partial strobes writes only the strobed bytes. Reserved bits read as zero and ignore writes. The header ``rtl/cpt_persist_regs.h`` gives the offsets and fields for software.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -429,7 +429,7 @@ APB4, 32-bit, 12-bit address, zero wait states: ``pready`` is high in every acce
      - 0
      - [11:0] limit page bits 43:32
 
-The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within four cycles.
+The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within two cycles.
 
 .. list-table:: STATUS fields
    :header-rows: 1

@@ -429,7 +429,7 @@ The registers are 32 bits wide on an APB4 port with a 12-bit address. There are 
      - 0
      - [11:0] limit page bits 43:32
 
-The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within two cycles.
+The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within four cycles. A write discarded in hold is counted when its local answer is taken, which can be later, in its ID order.
 
 .. list-table:: STATUS fields
    :header-rows: 1

@@ -958,8 +958,8 @@ module tb_persist;
     end
   endtask
 
-  // Random start: the block is clocked with random inputs before its first
-  // reset, so it leaves reset from whatever state the simulator gave it
+  // Random start: the block leaves its first reset from whatever state the
+  // simulator gave its flops, with random inputs during reset
   task automatic test_random_init();
     barrier_percent = 15;
     durable_percent = 50;
@@ -1013,6 +1013,8 @@ module tb_persist;
       u_mem.address_lost[held.addr] = 1;
       push_write(held);
       push_barrier(1);
+      wait (barrier_queue.size() == 0);
+      @(negedge clk);
       push_write(next);
       wait (aw_queue.size() == 0 && w_queue.size() == 0 && barrier_queue.size() == 0);
       repeat (30) @(negedge clk);
@@ -1140,23 +1142,29 @@ module tb_persist;
     u_mem.flush();
 
     if ($test$plusargs("random_init")) begin
-      // Random inputs while the block runs from its initial state, no checks
-      before_first_reset = 1;
-      rst_n = 1;
-      repeat (20) begin
+      // The flops start from whatever the simulator gives them, and every
+      // input takes random values while rst_n is low
+      repeat (6) begin
         @(negedge clk);
         l2_awvalid = chance(50);
         l2_aw = paxi_aw_t'({rng_next(), rng_next()});
         l2_wvalid = chance(50);
         l2_w = paxi_w_t'({rng_next(), rng_next(), rng_next()});
-        barrier_valid = chance(30);
+        barrier_valid = chance(50);
+        barrier = barrier_req_t'(rng_next());
         l2_bready = chance(50);
         barrier_resp_ready = chance(50);
+        psel = chance(50);
+        penable = chance(50);
+        paddr = PAPB_ADDR_W'(rng_next());
       end
-      #1;
-      rst_n = 0;
-      before_first_reset = 0;
-      apply_reset(3);
+      @(negedge clk);
+      l2_awvalid = 0;
+      l2_wvalid = 0;
+      barrier_valid = 0;
+      psel = 0;
+      penable = 0;
+      rst_n = 1;
     end else begin
       repeat (4) @(negedge clk);
       rst_n = 1;

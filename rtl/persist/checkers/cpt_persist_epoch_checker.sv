@@ -164,8 +164,13 @@ module cpt_persist_epoch_checker
   assert property (@(posedge clk) disable iff (!rst_n) epoch_regs_drain_done |-> drain_open_q);
 
   // Reset
+  // Flops start random in simulation and take the reset at the first edge,
+  // so the check starts after it.
+  bit first_edge_seen = 1'b0;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !barrier_ready && !barrier_resp_valid);
+  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !barrier_ready && !barrier_resp_valid);
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n)

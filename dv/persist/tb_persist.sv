@@ -22,7 +22,6 @@ module tb_persist;
   longint unsigned max_cycles;
   int              release_edges;
   bit              active;
-  bit              before_first_reset;
   bit              trace;
   int              trace_drained;
   int              trace_epoch;
@@ -166,9 +165,7 @@ module tb_persist;
     barrier_fire = 0;
     resp_fire = 0;
     apb_done = 0;
-    if (before_first_reset) begin
-      // random start, nothing is checked until the first reset
-    end else if (!rst_n || release_edges < 2) begin
+    if (!rst_n || release_edges < 2) begin
       if (cycle > 1 && {l2_awready, l2_wready, l2_bvalid, mem_awvalid, mem_wvalid, mem_bready,
                         barrier_ready, barrier_resp_valid, pready, irq} !== '0) begin
         fail($sformatf("output high or unknown in reset: awready %b wready %b bvalid %b mem_awvalid %b mem_wvalid %b mem_bready %b barrier_ready %b resp_valid %b pready %b irq %b",
@@ -270,7 +267,7 @@ module tb_persist;
     end
   end
 
-  assign active = rst_n && release_edges >= 2 && !before_first_reset;
+  assign active = rst_n && release_edges >= 2;
 
   // Upstream drivers, changing inputs at the falling edge
   always @(negedge clk) begin
@@ -1104,10 +1101,11 @@ module tb_persist;
   int unsigned seed;
 
   initial begin
-    rst_n = 0;
+    // rst_n falls after time 0, so that the flops see its edge whatever
+    // value the simulator started them with
+    rst_n = 1;
     cycle = 0;
     release_edges = 0;
-    before_first_reset = 0;
     l2_awvalid = 0;
     l2_wvalid = 0;
     l2_aw = '0;
@@ -1140,6 +1138,7 @@ module tb_persist;
     configure_default();
     cptp_model_reset();
     u_mem.flush();
+    #1 rst_n = 0;
 
     if ($test$plusargs("random_init")) begin
       // The flops start from whatever the simulator gives them, and every

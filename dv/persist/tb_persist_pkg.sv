@@ -61,7 +61,7 @@ package tb_persist_pkg;
   int error_count;
   int error_limit = 20;
 
-  // Verilator stops at the first $error, so the verdict is printed first
+  // A Verilator run ends at its first $error, so the verdict goes out first
   function automatic void fail(string message);
     error_count++;
 `ifdef VERILATOR

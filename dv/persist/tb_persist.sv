@@ -965,6 +965,143 @@ module tb_persist;
     run_random(writes_per_test, 1);
   endtask
 
+  // Protocol-model counterexamples, as directed tests
+
+  // Software resumes after a hold entered by a watchdog expiry
+  task automatic software_resume();
+    logic [31:0] status;
+    do begin
+      repeat (20) @(negedge clk);
+      reg_read("STATUS", status);
+    end while (!status[0]);
+    reg_write("ERROR_LOG", 32'h8000_0000);
+    reg_write("IRQ_STATUS", 32'hF);
+    reg_write("COMMAND", 32'h1);
+    resumes++;
+  endtask
+
+  // Waits for the downstream AW of a write while the lost ones stay lost
+  task automatic expect_issue(input paxi_aw_t aw, input int limit, input string reason);
+    int waited = 0;
+    bit seen = 0;
+    while (!seen && waited < limit) begin
+      @(posedge clk);
+      seen = mem_awvalid && mem_awready && mem_aw.addr == aw.addr && mem_aw.id == aw.id;
+      waited++;
+    end
+    if (!seen) fail($sformatf("write ID %0d addr %h not issued within %0d cycles: %s", aw.id,
+                              aw.addr, limit, reason));
+  endtask
+
+  // A persistent write that never answers times out; after RESUME a later
+  // persistent write must still be issued
+  task automatic test_lost_write_after_resume();
+    paxi_aw_t plain;
+    paxi_aw_t lost;
+    paxi_aw_t later;
+    setup_windows();
+    reg_write("TIMEOUT", 32'd200);
+    bready_percent = 100;
+    u_mem.latency_min = 5;
+    u_mem.latency_max = 10;
+    u_mem.long_percent = 0;
+    plain = make_aw(FORM_LINE, 0);
+    plain.id = 1;
+    lost = make_aw(FORM_LINE, 1);
+    lost.id = 0;
+    later = make_aw(FORM_LINE, 1);
+    later.id = 1;
+    u_mem.address_lost[lost.addr] = 1;
+    push_write(plain);
+    push_write(lost);
+    push_barrier(0);
+    wait (barrier_queue.size() == 0);
+    software_resume();
+    push_write(later);
+    expect_issue(later, 1000, "a write that never answers blocks later epochs after RESUME");
+    u_mem.release_lost();
+    wait_idle();
+  endtask
+
+  // Hold entry frees every entry while epoch D still owes a write; after
+  // RESUME the port must not run E onto D
+  task automatic test_hold_entry_alias();
+    paxi_aw_t slow;
+    paxi_aw_t failing;
+    logic [31:0] status;
+    setup_windows();
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.latency_min = 100;
+    u_mem.latency_max = 100;
+    u_mem.long_percent = 0;
+    slow = make_aw(FORM_LINE, 1);
+    slow.id = 0;
+    failing = make_aw(FORM_LINE, 1);
+    failing.id = 1;
+    u_mem.address_lost[slow.addr] = 1;
+    u_mem.address_resp[failing.addr] = RESP_SLVERR;
+    push_write(slow);
+    push_write(failing);
+    for (int i = 0; i < 8; i++) begin
+      push_barrier(i % 2);
+      push_write(make_aw(FORM_LINE, 1));
+      if (i == 3) begin
+        wait (barrier_queue.size() == 0);
+        reg_write("COMMAND", 32'h2);
+      end
+    end
+    software_resume();
+    for (int i = 0; i < 10; i++) begin
+      push_barrier(i % 2);
+      push_write(make_aw(FORM_LINE, 1));
+    end
+    repeat (400) @(negedge clk);
+    reg_read("STATUS", status);
+    u_mem.release_lost();
+    wait_idle();
+  endtask
+
+  // The watchdog must go on to a persistent write behind one that expired
+  task automatic test_watchdog_behind_expired();
+    paxi_aw_t first;
+    paxi_aw_t second;
+    paxi_aw_t other;
+    int waited = 0;
+    setup_windows();
+    reg_write("TIMEOUT", 32'd200);
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.latency_min = 5;
+    u_mem.latency_max = 10;
+    u_mem.long_percent = 0;
+    first = make_aw(FORM_LINE, 0);
+    first.id = 1;
+    second = make_aw(FORM_LINE, 1);
+    second.id = 1;
+    other = make_aw(FORM_LINE, 1);
+    other.id = 0;
+    u_mem.address_lost[first.addr] = 1;
+    u_mem.address_lost[second.addr] = 1;
+    push_write(first);
+    push_write(second);
+    push_write(other);
+    push_barrier(1);
+    while (cptp_model_open_barriers() != 0 && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (cptp_model_open_barriers() != 0) begin
+      fail("the DURABLE barrier was not answered within 2000 cycles while the writes of one ID never answer: the watchdog did not time the persistent write behind the expired one");
+    end
+    u_mem.release_lost();
+    wait_idle();
+    if (cptp_model_hold()) begin
+      reg_write("COMMAND", 32'h1);
+      resumes++;
+    end
+  endtask
+
   // Target measurements
 
   task automatic measure_issue();
@@ -1201,6 +1338,9 @@ module tb_persist;
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "random_init": test_random_init();
       "targets": test_targets();
+      "model_persist_lost_write_after_resume": test_lost_write_after_resume();
+      "model_persist_hold_entry_alias": test_hold_entry_alias();
+      "model_persist_watchdog_behind_expired": test_watchdog_behind_expired();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

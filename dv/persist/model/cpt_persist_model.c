@@ -284,6 +284,28 @@ static int port_entries_open(void)
     return count;
 }
 
+static int drain_open(void)
+{
+    for (int i = 0; i < m.queue_count; i++) {
+        if (m.queue[i].open && m.queue[i].consumer == CONSUMER_DRAIN) return 1;
+    }
+    return 0;
+}
+
+static int entries_open(void);
+
+/* After a hold, freed entries leave their epochs live, so outside hold the
+   port also waits while E - D is 8 or more, or 7 or more with no drain open.
+   The rule is taken to bind only while such freed epochs are live (E - D
+   above the open entries), because in normal operation it would refuse the
+   eighth port barrier that the Barriers section allows. */
+static int epochs_full(uint64_t drained)
+{
+    uint64_t live = m.e - drained;
+    if (m.hold || live <= (uint64_t)entries_open()) return 0;
+    return live >= 8 || (live >= 7 && !drain_open());
+}
+
 static int entries_open(void)
 {
     int count = 0;
@@ -691,6 +713,9 @@ int cptp_model_barrier(int kind, int tag)
     }
     if (!m.hold && port_entries_open() >= PORT_BARRIERS) {
         fail("barrier tag %d accepted with %d port entries open", tag, port_entries_open());
+    } else if (epochs_full(m.d)) {
+        fail("barrier tag %d accepted outside hold with E - D = %d (E %d, D %d, drain %s)", tag,
+             (int)(m.e - m.d), stamp(m.e), stamp(m.d), drain_open() ? "open" : "not open");
     }
     m.barriers++;
     m.stat[CPTP_STAT_BARRIERS]++;
@@ -978,7 +1003,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
             m.barriers++;
             m.stat[CPTP_STAT_BARRIERS]++;
             m.drain_done = 0;
-            if (m.hold && !(command & 1)) {
+            if ((m.hold && !(command & 1)) || (!(m.hold && !(command & 1)) && m.e - m.d > 8)) {
                 drain_complete(1);
             } else {
                 barrier_t *b = new_barrier(CONSUMER_DRAIN, CPTP_BARRIER_DURABLE, -1);
@@ -1080,7 +1105,8 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     } else {
         m.w_wait = 0;
     }
-    if (barrier_valid && !barrier_ready && (m.hold || port_entries_open() < PORT_BARRIERS)) {
+    if (barrier_valid && !barrier_ready &&
+        (m.hold || (port_entries_open() < PORT_BARRIERS && !epochs_full(m.d_late)))) {
         if (++m.barrier_wait > CPTP_READY_BOUND) {
             fail("barrier_ready low for %d cycles with %d port entries open", m.barrier_wait,
                  port_entries_open());

@@ -1087,6 +1087,8 @@ module tb_persist;
     push_write(second);
     push_write(other);
     push_barrier(1);
+    wait (barrier_queue.size() == 0);
+    @(negedge clk);
     while (cptp_model_open_barriers() != 0 && waited < 2000) begin
       @(negedge clk);
       waited++;

@@ -87,6 +87,7 @@ module tb_persist_mem
 
   // Lost responses are sent late when the test asks
   function automatic void release_lost();
+    address_lost.delete();
     foreach (outstanding[i]) begin
       if (outstanding[i].lost) begin
         outstanding[i].lost = 0;

@@ -8,13 +8,16 @@
 static int errors;
 static unsigned long long now;
 
+static const char *wanted;
+
+/* Counts the queued failures, or only those naming the wanted text */
 static int drain_messages(int show)
 {
     int count = 0;
     const char *text;
     while (*(text = cptp_model_message()) != '\0') {
         if (show) printf("  model: %s\n", text);
-        count++;
+        if (wanted == NULL || strstr(text, wanted) != NULL) count++;
     }
     return count;
 }
@@ -29,6 +32,7 @@ static void step(void)
 static void expect_failures(const char *name, int expected)
 {
     int seen = drain_messages(expected == 0);
+    wanted = NULL;
     if ((expected == 0) != (seen == 0)) {
         printf("FAIL %s: %d model failures, expected %s\n", name, seen, expected ? "some" : "none");
         errors++;
@@ -261,8 +265,46 @@ static void test_snapshot(void)
     expect_failures("snapshot disagrees with B", 1);
 }
 
+/* Liveness checks: an ORDER answer late with the port free, an eligible
+   write left waiting, AWREADY low with free slots */
+static void test_liveness(void)
+{
+    start();
+    cptp_model_barrier(0, 3);
+    step();
+    step();
+    wanted = "has no answer while the response port is free";
+    expect_failures("ORDER answer late", 1);
+
+    start();
+    write_line(2, 0x4000);
+    for (int i = 0; i < CPTP_ISSUE_BOUND + 2; i++) step();
+    wanted = "may be issued but has waited";
+    expect_failures("eligible write never issued", 1);
+
+    start();
+    for (int i = 0; i < CPTP_READY_BOUND + 2; i++) {
+        cptp_model_end_cycle(1, 0, 0, 1, 0, 1, 0, 0, 0, 0, 0);
+        cptp_model_begin_cycle(++now);
+    }
+    wanted = "l2_awready low";
+    expect_failures("AWREADY low with free slots", 1);
+
+    /* A ninth port barrier outside hold, with persistent writes owed */
+    start();
+    persistent_setup();
+    for (int i = 0; i < 9; i++) {
+        write_line(1, 0x100000 + 64 * (unsigned long long)i);
+        cptp_model_barrier(1, i);
+        step();
+    }
+    wanted = "port entries open";
+    expect_failures("ninth port barrier", 1);
+}
+
 int main(void)
 {
+    test_liveness();
     test_malformed();
     test_persist_order(0);
     test_persist_order(1);

@@ -312,7 +312,7 @@ The status of a DURABLE answer is kept in epochs. Each live epoch has an error f
 
 DRAIN (COMMAND bit 1) behaves like a DURABLE barrier with a queue entry of its own, so port barriers can never starve it. Its handshake cycle is the cycle after the APB transfer's completing cycle. A write whose AW handshake is in the completing cycle or in that next cycle is therefore ordered before the drain. STATUS.DRAIN_BUSY is set from the completing cycle until the drain completes. At completion STATUS.DRAIN_DONE is set, STATUS.DRAIN_ERROR takes the drain's sticky bit (which then clears), and IRQ_STATUS.DRAIN_DONE is set. A DRAIN written while one is outstanding gets PSLVERR and changes nothing. A drain and a port barrier accepted in the same cycle close one epoch between them, and both wait for it.
 
-Epoch numbers must never alias, so at most ten epochs (E - D + 1, modulo 16) are live. In normal operation the queue entries keep it so. After a hold, though, the entries of epochs that are still owed have been freed, and two more rules then apply. Outside hold ``barrier_ready`` is also low while E - D is 8 or more, or 7 or more with no drain open. A DRAIN accepted while E - D is above 8 completes at once with DRAIN_ERROR and closes no epoch.
+Epoch numbers must never alias, so at most ten epochs (E - D + 1, modulo 16) are live. In normal operation the queue entries keep it so. After a hold, though, the entries of epochs that are still owed have been freed, and two more rules then apply. Outside hold ``barrier_ready`` is also low while E - D (modulo 16) is 8 or more with no drain open, or 9 or more with a drain open. A DRAIN accepted while E - D is above 8 completes at once with DRAIN_ERROR and closes no epoch.
 
 Errors, hold and RESUME
 -----------------------

@@ -1,14 +1,15 @@
 // Persist-ordering controller egress
 //
 // A pick from the slot table is taken when a write tracker is free. Forwarded
-// writes go to a small AW queue and a W job queue, and the W side reads the
+// writes go to an AW register and a W job queue, and the W side reads the
 // data buffer one beat per cycle through a two-entry output queue, so the
 // one-cycle read latency never leaves a bubble between writes. Local answers
 // (malformed, or discarded in hold) take a tracker that is already done with
 // SLVERR. Trackers form a queue in issue order that closes up when one leaves,
 // so age is the position: a downstream B goes to the lowest outstanding
 // tracker of its ID, and the upstream B takes the lowest done tracker that is
-// first of its ID. A watchdog ages the oldest outstanding tracker.
+// first of its ID. A watchdog ages the oldest outstanding tracker that has
+// not expired yet.
 
 module cpt_persist_egress
   import cpt_persist_pkg::*;
@@ -55,8 +56,6 @@ module cpt_persist_egress
     output logic                             egress_regs_bus_error
 );
 
-  localparam int unsigned AW_DEPTH = 2;
-  localparam int unsigned AW_PTR_W = 1;
   localparam int unsigned JOB_DEPTH = 4;
   localparam int unsigned JOB_PTR_W = 2;
   localparam int unsigned OUT_DEPTH = 2;
@@ -82,6 +81,7 @@ module cpt_persist_egress
     logic [PEPOCH_W-1:0]  epoch;
     logic                 persistent;
     logic                 local_answer;
+    logic                 expired;
     resp_e                resp;
   } tracker_t;
 
@@ -102,11 +102,8 @@ module cpt_persist_egress
   logic take_local;
   logic tracker_space;
 
-  paxi_aw_t aw_q[AW_DEPTH];
-  logic [AW_PTR_W-1:0] aw_head_q;
-  logic [AW_PTR_W-1:0] aw_tail_q;
-  logic [AW_PTR_W:0] aw_count_q;
-  logic aw_fire;
+  logic aw_valid_q;
+  paxi_aw_t aw_q;
 
   job_t job_q[JOB_DEPTH];
   logic [JOB_PTR_W-1:0] job_head_q;
@@ -175,7 +172,6 @@ module cpt_persist_egress
   logic watch_have_q;
   logic watch_done_q;
   logic [TIMEOUT_W-1:0] watch_age_q;
-  logic watch_fired_q;
   logic expiry_valid_q;
   logic [PAXI_ID_W-1:0] expiry_id_q;
   logic [PEPOCH_W-1:0] expiry_epoch_q;
@@ -183,9 +179,10 @@ module cpt_persist_egress
 
   // Pick take
   assign tracker_space = count_q != COUNT_W'(NUM_TRACKERS);
-  assign take = slots_egress_pick_valid && tracker_space
-      && (slots_egress_pick_local
-          || (aw_count_q != (AW_PTR_W + 1)'(AW_DEPTH) && job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH)));
+  // A local answer also waits for the AW register to empty, so that it never
+  // passes an older write of its ID whose AW is still waiting for AWREADY.
+  assign take = slots_egress_pick_valid && tracker_space && !aw_valid_q
+      && (slots_egress_pick_local || job_count_q != (JOB_PTR_W + 1)'(JOB_DEPTH));
   assign take_forward = take && !slots_egress_pick_local;
   assign take_local = take && slots_egress_pick_local;
 
@@ -194,32 +191,24 @@ module cpt_persist_egress
 
   assign egress_regs_discarded = take_local;
 
-  // Downstream AW queue
-  assign mem_awvalid = aw_count_q != '0;
-  assign mem_aw = aw_q[aw_head_q];
-  assign aw_fire = mem_awvalid && mem_awready;
+  // Downstream AW register. It takes a pick only when empty, so the take
+  // never waits on AWREADY. Line writes need one AW in four cycles.
+  assign mem_awvalid = aw_valid_q;
+  assign mem_aw = aw_q;
 
   always_ff @(posedge clk) begin
     if (take_forward) begin
-      aw_q[aw_tail_q] <= slots_egress_pick_write.aw;
+      aw_q <= slots_egress_pick_write.aw;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_head_q  <= '0;
-      aw_tail_q  <= '0;
-      aw_count_q <= '0;
-    end else begin
-      if (aw_fire) begin
-        aw_head_q <= aw_head_q + 1'b1;
-      end
-      if (take_forward) begin
-        aw_tail_q <= aw_tail_q + 1'b1;
-      end
-      if (take_forward != aw_fire) begin
-        aw_count_q <= take_forward ? aw_count_q + 1'b1 : aw_count_q - 1'b1;
-      end
+      aw_valid_q <= 1'b0;
+    end else if (take_forward) begin
+      aw_valid_q <= 1'b1;
+    end else if (mem_awready) begin
+      aw_valid_q <= 1'b0;
     end
   end
 
@@ -333,6 +322,7 @@ module cpt_persist_egress
     alloc_tracker.epoch = slots_egress_pick_write.epoch;
     alloc_tracker.persistent = slots_egress_pick_write.persistent;
     alloc_tracker.local_answer = slots_egress_pick_local;
+    alloc_tracker.expired = 1'b0;
     alloc_tracker.resp = slots_egress_pick_local ? RESP_SLVERR : RESP_OKAY;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       alloc_id_match[t] = valid[t] && tracker_q[t].id == slots_egress_pick_write.aw.id;
@@ -389,6 +379,9 @@ module cpt_persist_egress
     end
     if (refresh_found) begin
       first_held[refresh_index] = 1'b1;
+    end
+    if (watch_expire) begin
+      tracker_held[watch_index].expired = 1'b1;
     end
     for (int t = 0; t < NUM_TRACKERS; t++) begin
       if (up_load && TRACKER_W'(t) >= up_index) begin
@@ -487,34 +480,35 @@ module cpt_persist_egress
   // Watchdog over the oldest outstanding tracker
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer;
+      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer
+          && !tracker_q[t].expired;
     end
   end
 
   assign watch_found = |watch_candidates;
   assign watch_index = lowest(watch_candidates);
-  // The oldest outstanding tracker only changes when it gets its B, because
-  // every other one is younger. Positions move, so we follow that event.
+  // The oldest outstanding tracker that has not expired only changes when it
+  // gets its B or expires, because every other one is younger. Positions
+  // move, so we follow those events. An expired write no longer ages, so the
+  // one behind it is timed from the expiry on.
   assign watch_same = watch_have_q && !watch_done_q && watch_found;
   assign watch_age = watch_same ? watch_age_q + 1'b1 : '0;
   assign watch_expire = regs_egress_timeout != '0 && watch_found
-      && watch_age == regs_egress_timeout && !(watch_same && watch_fired_q);
+      && watch_age == regs_egress_timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watch_have_q        <= 1'b0;
       watch_done_q        <= 1'b0;
       watch_age_q         <= '0;
-      watch_fired_q       <= 1'b0;
       expiry_valid_q      <= 1'b0;
       expiry_id_q         <= '0;
       expiry_epoch_q      <= '0;
       expiry_persistent_q <= 1'b0;
     end else begin
-      watch_have_q   <= watch_found;
-      watch_done_q <= b_fire && b_found && watch_found && b_index == watch_index;
-      watch_age_q    <= watch_age;
-      watch_fired_q  <= (watch_same && watch_fired_q) || watch_expire;
+      watch_have_q <= watch_found;
+      watch_done_q <= watch_expire || (b_fire && b_found && watch_found && b_index == watch_index);
+      watch_age_q <= watch_age;
       expiry_valid_q <= watch_expire;
       if (watch_expire) begin
         expiry_id_q         <= tracker_q[watch_index].id;

@@ -45,6 +45,8 @@ module cpt_persist_ingress
   localparam logic [SIZE_W-1:0] MAX_SIZE = SIZE_W'(4);
   localparam logic [PAXI_LEN_W-1:0] MAX_LEN = PAXI_LEN_W'(BEATS_PER_LINE - 1);
 
+  localparam int unsigned COMPARE_W = 64;
+
   // One accepted AW waiting for its W beats
   typedef struct packed {
     logic [PSLOT_W-1:0]    slot;
@@ -80,6 +82,28 @@ module cpt_persist_ingress
   logic wait_empty;
   wait_entry_t wait_head;
   logic [PAXI_LEN_W-1:0] beat_q;
+
+  // Page compare as a tree of greater and equal pairs. The address comes
+  // straight from the port and the result feeds the epoch count in the same
+  // cycle, so we keep it to a logarithmic depth rather than a ripple.
+  function automatic logic page_at_least(input logic [PAGE_NUM_W-1:0] page_value,
+                                         input logic [PAGE_NUM_W-1:0] bound);
+    logic [COMPARE_W-1:0] greater;
+    logic [COMPARE_W-1:0] equal;
+    greater = '0;
+    equal   = '1;
+    for (int b = 0; b < PAGE_NUM_W; b++) begin
+      greater[b] = page_value[b] && !bound[b];
+      equal[b]   = page_value[b] == bound[b];
+    end
+    for (int span = 1; span < COMPARE_W; span = span * 2) begin
+      for (int b = 0; b + span < COMPARE_W; b = b + 2 * span) begin
+        greater[b] = greater[b+span] || (equal[b+span] && greater[b]);
+        equal[b]   = equal[b+span] && equal[b];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
 
   // Lowest free slot
   always_comb begin
@@ -123,9 +147,8 @@ module cpt_persist_ingress
 
   always_comb begin
     for (int w = 0; w < NUM_WINDOWS; w++) begin
-      window_hit[w] = regs_ingress_windows[w].enable
-          && page >= regs_ingress_windows[w].base
-          && page <= regs_ingress_windows[w].limit;
+      window_hit[w] = regs_ingress_windows[w].enable && page_at_least(
+          page, regs_ingress_windows[w].base) && page_at_least(regs_ingress_windows[w].limit, page);
     end
   end
 

@@ -39,7 +39,7 @@ module cpt_persist_egress_checker
     input logic         [   TRACKER_W-1:0] b_index,
     input logic         [             1:0] out_count_q,
     input logic         [             2:0] job_count_q,
-    input logic         [             1:0] aw_count_q
+    input logic                            aw_valid_q
 );
 
   logic up_q;
@@ -197,8 +197,9 @@ module cpt_persist_egress_checker
   a_job_bound :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) job_count_q <= 3'd4);
 
-  a_aw_bound :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) aw_count_q <= 2'd2);
+  a_aw_take_empty :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    take && !slots_egress_pick_local |-> !aw_valid_q);
 
   c_trackers_full :
   cover property (@(posedge clk) disable iff (!up_q || !rst_n)

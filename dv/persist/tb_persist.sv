@@ -594,6 +594,12 @@ module tb_persist;
     // Asserted between edges, as an asynchronous reset may be
     #(rand_range(1, 4));
     rst_n = 0;
+    // The L2 and the memory are reset with the block
+    l2_awvalid = 0;
+    l2_wvalid = 0;
+    barrier_valid = 0;
+    l2_bready = 0;
+    barrier_resp_ready = 0;
     aw_queue.delete();
     w_queue.delete();
     barrier_queue.delete();

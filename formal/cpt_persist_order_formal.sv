@@ -280,13 +280,25 @@ module cpt_persist_order_formal
   logic held_ok;
   logic slots_ok;
   logic tracks_ok;
+  logic mask_ok;
+
+  // The registered discard mask follows the rule on the registered state
+  always_comb begin
+    mask_ok = 1'b1;
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      if (discard[e] != (hold && (u_epoch.passed_q || ((PEPOCH_W'(e) != u_epoch.failed_q) &&
+          ((PEPOCH_W'(e) - u_epoch.failed_q) <= (current - u_epoch.failed_q)))))) begin
+        mask_ok = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     held_ok   = 1'b1;
     slots_ok  = 1'b1;
     tracks_ok = 1'b1;
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      if (!discard[e] && (u_epoch.count_q[e] != owed[e])) begin
+      if (!discard[e] && ((u_epoch.count_q[e] + COUNT_W'(u_epoch.count_inc[e])) != owed[e])) begin
         held_ok = 1'b0;
       end
     end
@@ -312,7 +324,10 @@ module cpt_persist_order_formal
       h_tracks : assert (tracks_ok);
       h_pick_ready : assert (!pick_valid || (u_slots.state_q[pick_slot] == 2'd2));
       h_drain_busy : assert (drain_busy_q == (u_epoch.drain_open_q || u_epoch.drain_done_q));
-      h_hold_tracks : assert (!(hold && u_epoch.failed_passed) || (track_valid_q == '0));
+      h_hold_tracks : assert (!(hold && u_epoch.passed_q) || (track_valid_q == '0));
+      h_passed : assert (!hold || (u_epoch.passed_q ==
+                                   ((u_epoch.failed_q - drained) > (current - drained))));
+      h_mask : assert (mask_ok);
     end
   end
 

@@ -130,6 +130,27 @@ module cpt_persist_epoch
   logic [  COUNT_W-1:0]   count_q[NUM_PEPOCHS];
   logic                   b_persist;
   logic                   b_failed;
+  logic                   accept_q;
+  logic                   accept_hold_q;
+  logic [ PEPOCH_W-1:0]   accept_epoch_q;
+  logic [NUM_PEPOCHS-1:0] accept_pending;
+
+  // Accepted writes
+  // We take the AW event a cycle late, off the window compare path. Until it
+  // is counted, D treats it as owed. A write taken in hold flags its epoch
+  // instead, and D cannot pass that epoch before then, since hold closes no
+  // epoch.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q       <= 1'b0;
+      accept_hold_q  <= 1'b0;
+      accept_epoch_q <= '0;
+    end else begin
+      accept_q       <= ingress_epoch_persist_valid;
+      accept_hold_q  <= hold_q;
+      accept_epoch_q <= ingress_epoch_persist_epoch;
+    end
+  end
 
   assign b_persist = egress_epoch_b_valid && egress_epoch_b_persistent;
   assign b_failed  = b_persist &&
@@ -137,14 +158,13 @@ module cpt_persist_epoch
 
   always_comb begin
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      count_inc[e] = ingress_epoch_persist_valid && !hold_q &&
-          (ingress_epoch_persist_epoch == PEPOCH_W'(e));
+      accept_pending[e] = accept_q && (accept_epoch_q == PEPOCH_W'(e));
+      count_inc[e] = accept_pending[e] && !accept_hold_q;
       count_dec_b[e] = b_persist && (egress_epoch_b_epoch == PEPOCH_W'(e));
-      count_clear[e] = discard_epoch[e] && (count_q[e] != '0);
+      count_clear[e] = discard_epoch[e] && ((count_q[e] != '0) || count_inc[e]);
       error_set[e] = (b_failed && (egress_epoch_b_epoch == PEPOCH_W'(e))) ||
           (egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e))) ||
-          (ingress_epoch_persist_valid && hold_q &&
-           (ingress_epoch_persist_epoch == PEPOCH_W'(e))) ||
+          (accept_pending[e] && accept_hold_q) ||
           count_clear[e];
     end
   end
@@ -179,14 +199,15 @@ module cpt_persist_epoch
 
   // Drained pointer
   // D moves on the edge at which the count of D reaches zero, so the pick
-  // sees the new D one cycle after the B stage. Writes of epoch D counted in
-  // this cycle imply D == E, which never moves.
+  // sees the new D one cycle after the B stage. A write of D still to be
+  // counted keeps D where it is.
   logic [COUNT_W-1:0] drained_count;
   logic [COUNT_W-1:0] drained_dec;
   logic               drain_advance;
   logic               drained_error;
 
-  assign drained_count = discard_epoch[drained_q] ? '0 : count_q[drained_q];
+  assign drained_count = discard_epoch[drained_q] ? '0 :
+      (count_q[drained_q] + COUNT_W'(count_inc[drained_q]));
   assign drained_dec = COUNT_W'(count_dec_b[drained_q]);
   assign drain_advance = (drained_q != current_q) && (drained_count == drained_dec);
   assign drained_error = error_q[drained_q] || error_set[drained_q];
@@ -213,53 +234,96 @@ module cpt_persist_epoch
 
   // Hold and the failed epoch
   // Two failures in one cycle, or a failure in hold, keep the earlier epoch.
+  // Once D has passed F in hold, every live epoch is after F and the distance
+  // from D no longer tells, so a flop remembers that case.
   logic                fail_any;
   logic [PEPOCH_W-1:0] fail_epoch;
+  logic                fail_from_expiry;
   logic                hold_stay;
+  logic                hold_d;
+  logic                failed_keep;
   logic [PEPOCH_W-1:0] failed_d;
-  logic [PEPOCH_W-1:0] failed_distance;
+  logic                passed_q;
+  logic                passed_d;
 
   assign fail_any  = b_failed || egress_epoch_expiry_valid;
   assign hold_stay = hold_q && !regs_epoch_resume;
+  assign hold_d    = fail_any || hold_stay;
 
   always_comb begin
-    if (b_failed && egress_epoch_expiry_valid &&
-        ((egress_epoch_expiry_epoch - drained_q) < (egress_epoch_b_epoch - drained_q))) begin
-      fail_epoch = egress_epoch_expiry_epoch;
-    end else if (b_failed) begin
-      fail_epoch = egress_epoch_b_epoch;
+    fail_from_expiry = !b_failed || (egress_epoch_expiry_valid &&
+        ((egress_epoch_expiry_epoch - drained_q) < (egress_epoch_b_epoch - drained_q)));
+    fail_epoch = fail_from_expiry ? egress_epoch_expiry_epoch : egress_epoch_b_epoch;
+    failed_keep = hold_stay && (passed_q || ((failed_q - drained_q) < (fail_epoch - drained_q)));
+    failed_d = failed_keep ? failed_q : fail_epoch;
+  end
+
+
+  always_comb begin
+    if (fail_any && !failed_keep) begin
+      passed_d = drain_advance && (drained_q == fail_epoch);
+    end else if (hold_stay) begin
+      passed_d = passed_q || (drain_advance && (drained_q == failed_q));
     end else begin
-      fail_epoch = egress_epoch_expiry_epoch;
-    end
-    if (hold_stay && (((failed_q - drained_q) < (fail_epoch - drained_q)) ||
-                      ((failed_q - drained_q) > live_span))) begin
-      failed_d = failed_q;
-    end else begin
-      failed_d = fail_epoch;
+      passed_d = 1'b0;
     end
   end
 
-  assign failed_distance = failed_q - drained_q;
+  // A failure also ends at once the wait of the entries of its epoch and
+  // later, so a B that empties F and fails answers as in hold. Each failure
+  // is compared on its own, which keeps the earlier-epoch pick off this path.
+  function automatic logic fail_covers(input logic [PEPOCH_W-1:0] epoch);
+    fail_covers = (b_failed && ((epoch - drained_q) >= (egress_epoch_b_epoch - drained_q))) ||
+        (egress_epoch_expiry_valid &&
+         ((epoch - drained_q) >= (egress_epoch_expiry_epoch - drained_q)));
+  endfunction
 
-  // A failure also ends at once the wait of an entry that its own B releases,
-  // so a B that empties F and fails answers as in hold.
-  logic fail_now;
-  logic [PEPOCH_W-1:0] fail_now_distance;
+  // Epochs after F in hold, registered
+  // The mask is computed from the next F, E and hold, so it equals the rule on
+  // the registered state and reaches the slot table's pick from flops. Live
+  // epochs run from D to E and E stays put in hold, so the epochs after F are
+  // those from F + 1 to E.
+  // The three candidates for the next F get their sets side by side, and the
+  // pick of F only selects among them.
+  logic [NUM_PEPOCHS-1:0] discard_d;
+  logic [   PEPOCH_W-1:0] current_next;
+  logic [NUM_PEPOCHS-1:0] after_failed;
+  logic [NUM_PEPOCHS-1:0] after_b;
+  logic [NUM_PEPOCHS-1:0] after_expiry;
 
-  assign fail_now = fail_any && !((failed_d - drained_q) > live_span);
-  assign fail_now_distance = failed_d - drained_q;
+  function automatic logic [NUM_PEPOCHS-1:0] epochs_after(input logic [PEPOCH_W-1:0] first,
+                                                          input logic [PEPOCH_W-1:0] last);
+    for (int e = 0; e < NUM_PEPOCHS; e++) begin
+      epochs_after[e] = (PEPOCH_W'(e) != first) && ((PEPOCH_W'(e) - first) <= (last - first));
+    end
+  endfunction
 
-  // Epochs after F in hold
-  // Once D has passed F every live epoch is after it, and the distance from D
-  // no longer tells, so we check that case on its own.
-  logic                   failed_passed;
-
-  assign failed_passed = failed_distance > live_span;
+  assign current_next = current_q + PEPOCH_W'(epoch_close);
+  assign after_failed = epochs_after(failed_q, current_next);
+  assign after_b      = epochs_after(egress_epoch_b_epoch, current_next);
+  assign after_expiry = epochs_after(egress_epoch_expiry_epoch, current_next);
 
   always_comb begin
-    for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      discard_epoch[e] = hold_q &&
-          (failed_passed || ((PEPOCH_W'(e) - drained_q) > failed_distance));
+    if (!hold_d) begin
+      discard_d = '0;
+    end else if (passed_d) begin
+      discard_d = '1;
+    end else if (!fail_any || failed_keep) begin
+      discard_d = after_failed;
+    end else if (fail_from_expiry) begin
+      discard_d = after_expiry;
+    end else begin
+      discard_d = after_b;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_q      <= 1'b0;
+      discard_epoch <= '0;
+    end else begin
+      passed_q      <= passed_d;
+      discard_epoch <= discard_d;
     end
   end
 
@@ -337,7 +401,7 @@ module cpt_persist_epoch
       entry_passed[k]  = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
       entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
           (hold_q && (entry_epoch_q[k] == failed_q)) ||
-          (fail_now && ((entry_epoch_q[k] - drained_q) >= fail_now_distance)));
+          fail_covers(entry_epoch_q[k]));
       entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] &&
           entry_durable_q[k];
     end
@@ -467,7 +531,7 @@ module cpt_persist_epoch
   assign drain_passed  = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
   assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
       (hold_q && (drain_epoch_q == failed_q)) ||
-      (fail_now && ((drain_epoch_q - drained_q) >= fail_now_distance)));
+      fail_covers(drain_epoch_q));
   assign drain_release = drain_passed && !drain_kill;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -139,8 +139,7 @@ module cpt_persist_slots
 
   // Discard marks
   // A persistent write taken in hold, or held in hold with an epoch after F,
-  // is answered locally. It leaves the pick in the cycle its epoch turns
-  // discarded, a cycle before its mark is set.
+  // is answered locally.
   logic [NUM_SLOTS-1:0] discard_q;
   logic [NUM_SLOTS-1:0] discard_d;
   logic [NUM_SLOTS-1:0] discard_set;
@@ -212,6 +211,11 @@ module cpt_persist_slots
 
   // Eligibility
   // The registered pick is left out, whether it is taken this cycle or held.
+  // Epoch D is discarded only once hold has let D pass F.
+  logic                 drained_discard;
+
+  assign drained_discard = epoch_slots_discard[epoch_slots_drained];
+
   logic                 pick_valid_q;
   logic [   SLOT_W-1:0] pick_slot_q;
   logic [NUM_SLOTS-1:0] eligible;
@@ -224,7 +228,7 @@ module cpt_persist_slots
     for (int i = 0; i < NUM_SLOTS; i++) begin
       eligible[i] = slot_ready[i] && !(pick_valid_q && (pick_slot_q == SLOT_W'(i))) &&
           !(|depend_q[i]) && (slot_local[i] || !write_q[i].persistent ||
-          ((write_q[i].epoch == epoch_slots_drained) && !discard_set[i]));
+          ((write_q[i].epoch == epoch_slots_drained) && !drained_discard));
     end
   end
 

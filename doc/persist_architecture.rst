@@ -1,0 +1,208 @@
+Persist-ordering controller architecture
+========================================
+
+The persist-ordering controller sits on the write path from one core's L2 to
+the interconnect. Every write is taken into a slot and its data into a small
+buffer, and the write is sent on only when the ordering rules allow it. The
+rules themselves (epochs, the drained pointer, barriers and hold) live in the
+slot table and the epoch unit. The units around them move data: the ingress
+takes AW and W from the L2, the egress sends writes downstream and returns
+their B responses upstream in each ID's order. Ports, registers and the
+ordering rules that software relies on are in the interface specification,
+and this document does not repeat them.
+
+One clock drives the block and ``rst_n`` is its only reset. Types and widths
+come from ``cpt_persist_pkg``.
+
+Overview
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 54
+
+   * - Unit
+     - Module
+     - Job
+   * - Ingress
+     - ``cpt_persist_ingress``
+     - AW and W handshakes, burst and line checks, window classification,
+       epoch stamp, slot allocation, beat writes into the data buffer
+   * - Slot table
+     - ``cpt_persist_slots``
+     - Slot state, age order, eligibility and the registered issue pick
+   * - Egress
+     - ``cpt_persist_egress``
+     - Downstream AW and W, the 32 write trackers, B matching, upstream B,
+       watchdog
+   * - Epoch unit
+     - ``cpt_persist_epoch``
+     - Current and drained epoch, per-epoch counts and error flags, barrier
+       queue and answers, hold, drain
+   * - Registers
+     - ``cpt_persist_regs``
+     - APB register block, counters and the interrupt
+   * - Data buffer
+     - ``cpt_persist_buffer``
+     - 64 beats of 144 bits in three 64 x 64 register files
+   * - Top
+     - ``cpt_persist_top``
+     - Wiring, reset synchronizer, reset gating of the handshake outputs
+
+Each unit has a bound checker in ``rtl/persist/checkers/``, listed in
+``rtl/cpt_persist_checkers.f``.
+
+Data path
+---------
+
+A write takes one of 16 slots at its AW handshake. Its beats are stored in the
+data buffer at address ``slot * 4 + beat``, data and strobes together, so each
+slot owns four buffer words for its whole life. Nothing else is kept per beat.
+The slot table holds the AW fields, the epoch and the flags, and hands the
+egress a registered pick. The egress reads the beats back when it sends the
+write, and the slot is freed once the last beat has been accepted downstream.
+After that the write lives only in a tracker (ID, epoch, flags, response)
+until its B has gone upstream.
+
+For a line write arriving with the downstream idle, the cycles are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - n
+     - last W beat handshake upstream, the beat is written into the buffer
+       and the ingress tells the slot table the slot is filled
+   * - n+1
+     - the slot is ready, and the slot table computes its pick
+   * - n+2
+     - the registered pick is visible, and the egress takes it and allocates
+       a tracker
+   * - n+3
+     - ``mem_awvalid``, and the egress reads the first beat from the buffer
+   * - n+5
+     - first ``mem_wvalid``, then one beat per cycle
+
+The data buffer is three one-read one-write register files of 64 words of 64
+bits side by side, of which 144 bits are used. With ``CPT_ASAP7`` defined,
+``cpt_persist_buffer`` places three ``fakeregfile_64x64`` macros, with both
+clocks on ``clk`` and every mask bit set. Read data comes out on the clock edge
+that samples the read address, so it is good in the cycle after
+``read_enable`` and nowhere later. Without ``CPT_ASAP7`` the wrapper holds its
+own model, which returns X (mixed with random bits in a two-state simulator)
+for a word never written and in every cycle without a read, so logic that uses
+stale read data fails in simulation. ``dv/gate/fakeregfile_64x64.sv`` models
+the macro for gate-level runs.
+
+Ingress
+-------
+
+``l2_awready`` is high while any slot is free, and the write takes the lowest
+free one. The AW fields are checked and classified in the handshake cycle:
+
+- The burst checks follow the specification's malformed rules. The INCR line
+  check only needs the offset inside the line, so it is a 7-bit sum: the
+  start offset aligned down to AWSIZE plus ``(AWLEN + 1) << AWSIZE``, minus
+  one, must not carry out of the line.
+- A write is persistent when ordering is enabled, it is not malformed, and its
+  page lies in an enabled window. The eight page compares (base and limit of
+  four windows) run from the input port into the epoch count in one cycle, so
+  each compare is a logarithmic tree of greater and equal pairs rather than a
+  44-bit ripple.
+- The epoch stamp is the epoch unit's current epoch, a flop, so a barrier in
+  the same cycle moves the epoch only for later writes.
+
+A persistent write is reported to the epoch unit and counted for
+PERSIST_WRITES in the same cycle, and a malformed write raises the
+MALFORMED event.
+
+Accepted AWs wait for their beats in a 16-entry queue of slot, AWLEN and
+malformed flag, in AW order, so several AWs can run ahead of their data.
+``l2_wready`` is high while the queue is not empty, and one beat is taken per
+cycle. A beat counter counts to AWLEN. WLAST is not used, and the ingress
+checker reports a WLAST that disagrees. Beats of a malformed write are taken
+and dropped, up to 256 of them. At the last beat the slot table is told the
+slot is filled, for malformed writes too, so that their SLVERR never comes
+before their last beat.
+
+Egress and trackers
+-------------------
+
+The egress takes the slot table's pick when a tracker is free and its AW
+register is empty, and for a forwarded write also when its W job queue has
+room. Taking it is the issue: the slot table is told in the same cycle and
+leaves that slot out of its next pick. A forwarded write loads the AW register,
+which drives ``mem_aw`` in the next cycle, and a W job (slot and AWLEN) joins a
+four-entry queue. One AW register is enough, because a line write needs one AW
+in four cycles. A local answer (malformed, or discarded in hold) waits for the
+AW register to empty too, so it never passes an older write of its ID whose AW
+is still waiting for ``mem_awready``.
+
+The W side reads the buffer one beat per cycle. The read data of cycle t is
+written into a two-entry output queue in t+1, whose head drives ``mem_w``. A
+read starts when the queue and the read in flight leave room, counting the beat
+that leaves in the same cycle, so back-to-back beats and back-to-back writes
+both run at one beat per cycle without a bubble. WLAST downstream is made from
+AWLEN. The last beat's handshake frees its slot.
+
+Trackers are a queue of 32 entries in issue order. An entry holds ID, epoch,
+persistent, local, expired and the response, with done and first bits beside
+it. A new tracker goes in at the tail, and when one leaves, the entries above
+it move down by one in the same edge, so the position of an entry is its age
+and every free tracker can be used at once. Each search is a lowest-index
+search over 32 entries:
+
+- A downstream B goes to the lowest tracker of its ID that is outstanding
+  (not done, not local). The match is made in the B handshake cycle, which
+  sets done and the response on that edge, and registers the B stage for the
+  epoch unit (ID, epoch, persistent, response), so the epoch unit sees it in
+  the next cycle. ``mem_bready`` is high whenever the block is out of reset. A
+  B with no outstanding tracker of its ID breaks the protocol, and the egress
+  checker reports it.
+- The upstream B takes the lowest tracker that is done and first of its ID
+  into the B output register, and the tracker leaves at that moment. The next
+  tracker of that ID is found and marked first one cycle later, so one ID can
+  send a B every other cycle, and different IDs one per cycle. A local answer
+  is done from the start with SLVERR.
+- The first bit of a new tracker is set when no tracker of its ID is in the
+  queue.
+
+Because trackers are taken at issue and leave when the B is loaded upstream,
+a tracker is busy for the B latency plus three cycles. With 32 trackers, line
+writes keep one beat per cycle up to a B latency of 125 cycles. Test
+``targets`` (``make targets-persist``) measures 1.000 beats per cycle in and out
+at a latency of 100 and 0.640 at 200, against the specification's 0.631.
+
+The watchdog times the oldest tracker that is outstanding and has not expired.
+The oldest such tracker can change only when it gets its B or expires, since
+every other one is younger, so we follow those two events instead of comparing
+positions, which move. The age counter restarts at zero on either event and
+expiry fires when it reaches TIMEOUT. The expired tracker is marked, so the
+watchdog moves on to the write behind it and times it from the expiry. Expiry
+is registered once and goes to the registers (STATUS.TIMEOUT) and, for a
+persistent write, to the epoch unit with its ID and epoch.
+
+Reset
+-----
+
+``rst_n`` goes through ``cpt_reset_sync`` (two flops), and every unit and
+every bound checker runs on the synchronized reset. The top gates every valid
+and ready output, and ``pready`` and ``irq``, with the synchronized reset, so
+they are low from the moment ``rst_n`` falls until two edges after it rises,
+whatever the units' flops hold. The first transfer after release is taken
+normally. The top checker asserts this. The data buffer and the data fields of
+the queues are not reset, because nothing reads them before they are written,
+which the top checker also asserts (every buffer read hits a word written since
+its slot was taken, and every word is written once per allocation).
+
+Cells and timing
+----------------
+
+``make synth-persist`` (with ``PERSIST_KEEP=1`` for the split by unit) gave
+14,338 cells without the three register-file macros, against the budget of
+12,000, and a worst setup slack of -140 ps at 575 MHz. The worst path runs from
+``l2_aw`` through the ingress page compare into the epoch unit's count adder.
+By unit, the slot table took 5,140 cells, the egress 4,286, the registers
+1,802, the epoch unit 1,604 and the ingress 1,475.

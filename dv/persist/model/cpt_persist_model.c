@@ -292,18 +292,14 @@ static int drain_open(void)
     return 0;
 }
 
-static int entries_open(void);
-
 /* After a hold, freed entries leave their epochs live, so outside hold the
-   port also waits while E - D is 8 or more, or 7 or more with no drain open.
-   The rule is taken to bind only while such freed epochs are live (E - D
-   above the open entries), because in normal operation it would refuse the
-   eighth port barrier that the Barriers section allows. */
+   port also waits while E - D is 8 or more with no drain open, or 9 or more
+   with a drain open */
 static int epochs_full(uint64_t drained)
 {
     uint64_t live = m.e - drained;
-    if (m.hold || live <= (uint64_t)entries_open()) return 0;
-    return live >= 8 || (live >= 7 && !drain_open());
+    if (m.hold) return 0;
+    return live >= 9 || (live >= 8 && !drain_open());
 }
 
 static int entries_open(void)

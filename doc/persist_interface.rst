@@ -286,7 +286,7 @@ Epochs and ordering
 
 The block keeps a current epoch E, 4 bits wide, that wraps, and every accepted write is stamped with E at its AW handshake. The epoch matters only for persistent writes. Every barrier accepted outside hold closes E, which becomes E + 1 at the end of the barrier's handshake cycle. A write whose AW handshake is in the same cycle as a barrier's handshake gets the old E, so it is ordered before the barrier. The barriers are ORDER and DURABLE requests on the barrier port and the DRAIN command. Eight port barriers and one drain can be open at once, so at most ten epochs are live and their numbers never alias.
 
-A persistent write is owed from its AW handshake until its downstream B handshake (or until it is discarded in hold). The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. It moves past epoch D on the edge at which the last owed write of D gets its B, or one cycle after D is seen with no write owed while D differs from E. After reset E and D are 0.
+A persistent write is owed from its AW handshake until its downstream B handshake, or until it is discarded in hold or its watchdog expires, whichever comes first. The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. It moves past epoch D on the edge at which the last owed write of D gets its B, or one cycle after D is seen with no write owed while D differs from E. An epoch's error flag is cleared as D moves past it, so an epoch number is clean when E reaches it again. After reset E and D are 0.
 
 The issue rules:
 
@@ -317,7 +317,7 @@ Epoch numbers must never alias, so at most ten epochs (E - D + 1, modulo 16) are
 Errors, hold and RESUME
 -----------------------
 
-A SLVERR or DECERR B of a write that is not persistent is passed upstream, counts in ERRORS and has no other effect. The same response on a persistent write also counts in ERRORS, sets its epoch's error flag and IRQ_STATUS.WRITE_ERROR, and is logged in ERROR_LOG (ID, epoch and cause) when the log is empty. The block then enters hold with the failed epoch F set to that write's epoch, because a later epoch must never become durable after a write that failed. A watchdog expiry on a persistent write (below) enters the same hold. The B that causes hold goes upstream unchanged, and a timed-out write's late B does too. Other B responses in the cycle of hold entry are applied as usual. A second failure during hold, of an earlier epoch than F, lowers F to it. The log keeps the first failure until software clears it. Hold is in effect from the second cycle after the failing B handshake (n+2 for a handshake in n) and from the cycle after a watchdog expiry, so a persistent write whose AW handshake is in cycle n+2 or later counts as accepted during hold.
+A SLVERR or DECERR B of a write that is not persistent is passed upstream, counts in ERRORS and has no other effect. The same response on a persistent write also counts in ERRORS, sets its epoch's error flag and IRQ_STATUS.WRITE_ERROR, and is logged in ERROR_LOG (ID, epoch and cause) when the log is empty. The block then enters hold with the failed epoch F set to that write's epoch, because a later epoch must never become durable after a write that failed. A watchdog expiry on a persistent write (below) enters the same hold. The B that causes hold goes upstream unchanged, and a timed-out write's late B does too. Other B responses in the cycle of hold entry are applied as usual. A second failure during hold, of an earlier epoch than F, lowers F to it. This cannot happen in practice, because a persistent write is issued only while its epoch equals D, so F equals D at hold entry. The log keeps the first failure until software clears it. Hold is in effect from the second cycle after the failing B handshake (n+2 for a handshake in n) and from the cycle after a watchdog expiry, so a persistent write whose AW handshake is in cycle n+2 or later counts as accepted during hold.
 
 In hold nothing waits on software:
 
@@ -332,7 +332,9 @@ ERROR answers given because of hold leave both sticky bits as they are, so the f
 Watchdog
 --------
 
-TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog counts the cycles during which the same write has been the oldest one outstanding downstream (issued, B not yet seen). The count starts at zero when a write becomes the oldest outstanding, either at its issue when nothing older is outstanding or when the write before it gets its B, and a write that is not the oldest does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back, and the write's late B is passed upstream as usual.
+TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog times the oldest write outstanding downstream (issued, B not yet seen) that has not expired yet. Its count starts at zero when a write becomes that write, which happens at its issue when no older unexpired write is outstanding, or when the write timed before it gets its B or expires. A write that is not the one timed does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write, and then moves on to the next write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, ends the write's debt (it is no longer owed, so D can move past its epoch), logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back. The write keeps its tracker, and its late B is passed upstream unchanged, counts in ERRORS when it is SLVERR or DECERR, and changes no epoch count or flag.
+
+A write that never gets its B keeps its tracker for ever, and the later writes of its ID wait behind it for their upstream B. An interconnect that stops answering one ID therefore stops the block once that ID holds all 32 trackers, hold included, because the block cannot take a write back.
 
 Registers
 ---------

@@ -24,6 +24,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"
 // Checker-only flag that holds off the reset checks until the first clock
 // edge. It is never synthesized, so a declaration initializer is what we want.
 lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"
+lint_off -rule PROCASSINIT -file "*rtl/persist/checkers/*" -match "*first_edge_seen*"
 
 // Retired sequence number in the register block
 // The ring node retires in order, so the registers keep only a count and

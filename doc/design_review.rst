@@ -517,8 +517,9 @@ Persist-ordering controller
 
 The controller's plan was reviewed in the same way before its RTL, by a
 reviewer with no part in it who was given the requirements and the plan, and
-that review found the rows below. Their IDs belong to this table and are
-unrelated to the TLB's PR-1 above. The tests named here are top-level tests of
+that review found PR-1 to PR-5. The Murphi model of the controller's messages
+then found PM-1 to PM-3. These IDs belong to this table and are unrelated to
+the TLB's PR-1 above. The tests named here are top-level tests of
 ``dv/persist/tests.list``, run in both simulators by ``make test``, and
 ``persist_messages`` is the Murphi model of the controller's messages under
 ``make model``.
@@ -592,3 +593,33 @@ unrelated to the TLB's PR-1 above. The tests named here are top-level tests of
        response, not the address.
      - ``targets`` (``rate`` lines of ``make targets-persist`` at B latencies
        of 0 to 400 cycles).
+   * - PM-1
+     - Message model. A plain write W1 and a persistent write W2 are issued
+       in epoch 0 and an ORDER barrier closes it. The interconnect never
+       answers W2, the watchdog expires and hold begins, and software writes
+       RESUME. W2 is still owed, so epoch 0 never drains and every later
+       persistent write waits for ever, which the hold was meant to prevent.
+     - hang
+     - At expiry a persistent write is no longer owed, and its epoch's error
+       flag is set. It keeps its tracker, and its late B goes upstream
+       unchanged and changes no epoch count.
+     - ``model_persist_lost_write_after_resume``, ``persist_messages``.
+   * - PM-2
+     - Message model. Hold entry answers and frees every queue entry of
+       epoch F or later. Software writes RESUME while epoch F still owes a
+       write, and new barriers take the freed entries, so E runs on until it
+       reaches D and the epoch numbers alias.
+     - data corruption
+     - Outside hold ``barrier_ready`` is also low while E - D is 8 or more
+       with no drain open (9 with one), and a DRAIN accepted while E - D is
+       above 8 completes at once with DRAIN_ERROR.
+     - ``model_persist_hold_entry_alias``, ``errors``, ``persist_messages``.
+   * - PM-3
+     - Message model. A plain write W1 of ID 1 expires and the watchdog stays
+       on it, the oldest outstanding write. A persistent write of ID 1 behind
+       it is never timed, so its epoch never drains and its DURABLE barrier is
+       never answered, a hang without a hold.
+     - hang
+     - The watchdog times the oldest outstanding write that has not expired
+       and restarts its count when that write expires or gets its B.
+     - ``model_persist_watchdog_behind_expired``, ``persist_messages``.

@@ -1,4 +1,5 @@
-# Murphi models of the shootdown ring and the fill and shootdown pipeline
+# Murphi models of the shootdown ring, the fill and shootdown pipeline and the
+# persist-ordering controller
 
 BUILD ?= ../build/model
 RUMUR ?= rumur
@@ -14,9 +15,17 @@ ring_traffic_SET := NODE_COUNT=2 LIVE_LIMIT=3 ENDLESS=true RESET_LIMIT=0 FENCE_E
 ring_fair_SET := NODE_COUNT=3 LIVE_LIMIT=1 ENDLESS=true RESET_LIMIT=0 FENCE_ENABLE=false TIMEOUT_ENABLE=false HOLD_ENABLE=false CHECK_WAITS=true
 ring_hold_SET := RESET_LIMIT=1 PUSH_LIMIT=0 OTHER_PUSH_LIMIT=1 FAR_PUSH_LIMIT=1 FENCE_ENABLE=true NODE0_FENCES=false TIMEOUT_ENABLE=true HOLD_ENABLE=true CHECK_WAITS=true
 
-MODELS := $(RING_CONFIGS) pipeline
+# Persist-ordering controller configurations set constants of persist_messages.m
+PERSIST_MSG_CONFIGS := persist_msg_order persist_msg_hold persist_msg_lost persist_msg_drain
 
-.PHONY: all model clean $(addprefix run-,$(MODELS))
+persist_msg_order_SET := TIMEOUT_ENABLE=false MALFORMED_LIMIT=0
+persist_msg_hold_SET := RESUME_ENABLE=false LOSS_LIMIT=1
+persist_msg_lost_SET := LOSS_LIMIT=1 ERROR_LIMIT=0 TRACKER_COUNT=3 MALFORMED_LIMIT=0 BARRIER_LIMIT=1 DRAIN_LIMIT=0 SERIAL_MAX=1
+persist_msg_drain_SET := ENDLESS=true CHECK_SERIAL=false SERIAL_MAX=0 WRITE_LIMIT=2
+
+MODELS := $(RING_CONFIGS) pipeline $(PERSIST_MSG_CONFIGS) persist_pipeline
+
+.PHONY: all model clean $(addprefix run-,$(MODELS)) run-persist_messages
 .SECONDARY:
 all: model
 
@@ -34,6 +43,18 @@ $(BUILD)/%.m: ring.m Makefile | $(BUILD)
 
 $(BUILD)/pipeline.m: pipeline.m | $(BUILD)
 	cp $< $@
+
+$(BUILD)/persist_msg_%.m: persist_messages.m Makefile | $(BUILD)
+	sed $(foreach a,$($(basename $(@F))_SET),-e 's/^\(  $(word 1,$(subst =, ,$(a))):\) *[^;]*;/\1 $(word 2,$(subst =, ,$(a)));/') $< > $@.tmp
+	for a in $($(basename $(@F))_SET); do \
+	  grep -q "^  $${a%%=*}: $${a#*=};" $@.tmp || { echo "$(basename $(@F)): $$a not applied"; exit 1; }; \
+	done
+	mv $@.tmp $@
+
+$(BUILD)/persist_pipeline.m: persist_pipeline.m | $(BUILD)
+	cp $< $@
+
+run-persist_messages: $(addprefix run-,$(PERSIST_MSG_CONFIGS))
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	$(RUMUR) --deadlock-detection stuck --threads $(THREADS) --output $@ $<

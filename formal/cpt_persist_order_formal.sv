@@ -147,6 +147,7 @@ module cpt_persist_order_formal
   logic [NUM_SLOTS-1:0]  filling_q;
   logic [NUM_SLOTS-1:0]  sent_q;
   logic [NUM_TRACKS-1:0] track_valid_q;
+  logic [NUM_TRACKS-1:0] track_expired_q;
   logic [PEPOCH_W-1:0]   track_epoch_q[NUM_TRACKS];
   logic                  forward_persist;
   logic [TRACK_W-1:0]    track_free;
@@ -166,7 +167,7 @@ module cpt_persist_order_formal
     end
   end
 
-  assign egress_b_persistent = b_persistent;
+  assign egress_b_persistent = b_persistent && !track_expired_q[b_track];
   assign egress_b_epoch = b_persistent ? track_epoch_q[b_track] : b_other_epoch;
   assign expiry_epoch = track_epoch_q[expiry_track];
 
@@ -175,6 +176,7 @@ module cpt_persist_order_formal
       filling_q     <= '0;
       sent_q        <= '0;
       track_valid_q <= '0;
+      track_expired_q <= '0;
       drain_busy_q  <= 1'b0;
       for (int t = 0; t < NUM_TRACKS; t++) begin
         track_epoch_q[t] <= '0;
@@ -195,8 +197,12 @@ module cpt_persist_order_formal
       if (b_valid && b_persistent) begin
         track_valid_q[b_track] <= 1'b0;
       end
+      if (expiry_valid) begin
+        track_expired_q[expiry_track] <= 1'b1;
+      end
       if (forward_persist) begin
         track_valid_q[track_free] <= 1'b1;
+        track_expired_q[track_free] <= 1'b0;
         track_epoch_q[track_free] <= pick_write.epoch;
       end
       if (regs_epoch_drain) begin
@@ -210,7 +216,9 @@ module cpt_persist_order_formal
   // Input rules
   // The ingress stamps E and takes only a free slot, and a malformed write is
   // never persistent. Fills, issues and frees follow the slot's own life, and
-  // a B or expiry names a persistent write still out downstream.
+  // a B or expiry names a persistent write still out downstream. An expiry
+  // comes once per write and never with that write's own B, and a late B
+  // after an expiry reaches the epoch unit as not persistent.
   always_comb begin
     if (rst_n) begin
       assume (!alloc_valid || slots_ingress_free[alloc_slot]);
@@ -223,7 +231,8 @@ module cpt_persist_order_formal
       assume (!freed_valid || sent_q[freed_slot]);
       assume (!(freed_valid && issue_valid && (freed_slot == pick_slot)));
       assume (!(b_valid && b_persistent) || track_valid_q[b_track]);
-      assume (!expiry_valid || track_valid_q[expiry_track]);
+      assume (!expiry_valid || (track_valid_q[expiry_track] && !track_expired_q[expiry_track]));
+      assume (!(expiry_valid && b_valid && b_persistent && (expiry_track == b_track)));
       assume (!regs_epoch_drain || !drain_busy_q);
     end
   end
@@ -243,7 +252,7 @@ module cpt_persist_order_formal
         end
       end
       for (int t = 0; t < NUM_TRACKS; t++) begin
-        if (track_valid_q[t] && (track_epoch_q[t] == PEPOCH_W'(e))) begin
+        if (track_valid_q[t] && !track_expired_q[t] && (track_epoch_q[t] == PEPOCH_W'(e))) begin
           owed[e] = owed[e] + 1'b1;
         end
       end
@@ -311,7 +320,7 @@ module cpt_persist_order_formal
       end
     end
     for (int t = 0; t < NUM_TRACKS; t++) begin
-      if (track_valid_q[t] && (track_epoch_q[t] != drained)) begin
+      if (track_valid_q[t] && !track_expired_q[t] && (track_epoch_q[t] != drained)) begin
         tracks_ok = 1'b0;
       end
     end
@@ -324,7 +333,7 @@ module cpt_persist_order_formal
       h_tracks : assert (tracks_ok);
       h_pick_ready : assert (!pick_valid || (u_slots.state_q[pick_slot] == 2'd2));
       h_drain_busy : assert (drain_busy_q == (u_epoch.drain_open_q || u_epoch.drain_done_q));
-      h_hold_tracks : assert (!(hold && u_epoch.passed_q) || (track_valid_q == '0));
+      h_hold_tracks : assert (!(hold && u_epoch.passed_q) || ((track_valid_q & ~track_expired_q) == '0));
       h_passed : assert (!hold || (u_epoch.passed_q ==
                                    ((u_epoch.failed_q - drained) > (current - drained))));
       h_mask : assert (mask_ok);

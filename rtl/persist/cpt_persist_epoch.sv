@@ -119,10 +119,13 @@ module cpt_persist_epoch
 
   // Owed writes per epoch
   // A persistent write taken in hold is discarded at once and never counted.
+  // A watchdog expiry ends the write's debt, and the egress marks its late B
+  // as not persistent.
   // An epoch after F in hold has only discarded writes, because none of them
   // has been issued, so its count is cleared and its error flag set.
   logic [NUM_PEPOCHS-1:0] count_inc;
   logic [NUM_PEPOCHS-1:0] count_dec_b;
+  logic [NUM_PEPOCHS-1:0] count_dec_expiry;
   logic [NUM_PEPOCHS-1:0] count_clear;
   logic [NUM_PEPOCHS-1:0] error_set;
   logic [NUM_PEPOCHS-1:0] error_q;
@@ -161,9 +164,11 @@ module cpt_persist_epoch
       accept_pending[e] = accept_q && (accept_epoch_q == PEPOCH_W'(e));
       count_inc[e] = accept_pending[e] && !accept_hold_q;
       count_dec_b[e] = b_persist && (egress_epoch_b_epoch == PEPOCH_W'(e));
+      count_dec_expiry[e] = egress_epoch_expiry_valid &&
+          (egress_epoch_expiry_epoch == PEPOCH_W'(e));
       count_clear[e] = discard_epoch[e] && ((count_q[e] != '0) || count_inc[e]);
       error_set[e] = (b_failed && (egress_epoch_b_epoch == PEPOCH_W'(e))) ||
-          (egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e))) ||
+          count_dec_expiry[e] ||
           (accept_pending[e] && accept_hold_q) ||
           count_clear[e];
     end
@@ -178,8 +183,9 @@ module cpt_persist_epoch
       for (int e = 0; e < NUM_PEPOCHS; e++) begin
         if (count_clear[e]) begin
           count_q[e] <= '0;
-        end else if (count_inc[e] || count_dec_b[e]) begin
-          count_q[e] <= count_q[e] + COUNT_W'(count_inc[e]) - COUNT_W'(count_dec_b[e]);
+        end else if (count_inc[e] || count_dec_b[e] || count_dec_expiry[e]) begin
+          count_q[e] <= count_q[e] + COUNT_W'(count_inc[e]) - COUNT_W'(count_dec_b[e]) -
+              COUNT_W'(count_dec_expiry[e]);
         end
       end
     end
@@ -208,7 +214,7 @@ module cpt_persist_epoch
 
   assign drained_count = discard_epoch[drained_q] ? '0 :
       (count_q[drained_q] + COUNT_W'(count_inc[drained_q]));
-  assign drained_dec = COUNT_W'(count_dec_b[drained_q]);
+  assign drained_dec = COUNT_W'(count_dec_b[drained_q]) + COUNT_W'(count_dec_expiry[drained_q]);
   assign drain_advance = (drained_q != current_q) && (drained_count == drained_dec);
   assign drained_error = error_q[drained_q] || error_set[drained_q];
 

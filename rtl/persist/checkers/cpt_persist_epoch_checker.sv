@@ -20,6 +20,8 @@ module cpt_persist_epoch_checker
     input logic                egress_epoch_b_valid,
     input logic [PEPOCH_W-1:0] egress_epoch_b_epoch,
     input logic                egress_epoch_b_persistent,
+    input logic                egress_epoch_expiry_valid,
+    input logic [PEPOCH_W-1:0] egress_epoch_expiry_epoch,
 
     input logic [   PEPOCH_W-1:0] epoch_slots_drained,
     input logic                   epoch_slots_hold,
@@ -47,8 +49,8 @@ module cpt_persist_epoch_checker
   assign drained = epoch_slots_drained;
 
   // Owed persistent writes, counted here from the unit's inputs
-  // Writes taken in hold are never owed, and an epoch that hold discards owes
-  // nothing.
+  // Writes taken in hold are never owed, an epoch that hold discards owes
+  // nothing, and an expiry ends a write's debt.
   logic [COUNT_W-1:0] owed_q[NUM_PEPOCHS];
   logic               owed_in_range;
   logic               owed_underflow;
@@ -66,7 +68,8 @@ module cpt_persist_epoch_checker
           owed_q[e] <= owed_q[e] + COUNT_W'(ingress_epoch_persist_valid && !epoch_slots_hold &&
                                             (ingress_epoch_persist_epoch == PEPOCH_W'(e)))
               - COUNT_W'(egress_epoch_b_valid && egress_epoch_b_persistent &&
-                         (egress_epoch_b_epoch == PEPOCH_W'(e)));
+                         (egress_epoch_b_epoch == PEPOCH_W'(e)))
+              - COUNT_W'(egress_epoch_expiry_valid && (egress_epoch_expiry_epoch == PEPOCH_W'(e)));
         end
       end
     end
@@ -82,6 +85,9 @@ module cpt_persist_epoch_checker
       end
     end
     if (egress_epoch_b_valid && egress_epoch_b_persistent && (owed_q[egress_epoch_b_epoch] == '0)) begin
+      owed_underflow = 1'b1;
+    end
+    if (egress_epoch_expiry_valid && (owed_q[egress_epoch_expiry_epoch] == '0)) begin
       owed_underflow = 1'b1;
     end
   end
@@ -193,6 +199,8 @@ bind cpt_persist_epoch cpt_persist_epoch_checker #(
     .egress_epoch_b_valid       (egress_epoch_b_valid),
     .egress_epoch_b_epoch       (egress_epoch_b_epoch),
     .egress_epoch_b_persistent  (egress_epoch_b_persistent),
+    .egress_epoch_expiry_valid  (egress_epoch_expiry_valid),
+    .egress_epoch_expiry_epoch  (egress_epoch_expiry_epoch),
     .epoch_slots_drained        (epoch_slots_drained),
     .epoch_slots_hold           (epoch_slots_hold),
     .epoch_slots_discard        (epoch_slots_discard),

@@ -45,7 +45,8 @@ module cpt_persist_ingress
   localparam logic [SIZE_W-1:0] MAX_SIZE = SIZE_W'(4);
   localparam logic [PAXI_LEN_W-1:0] MAX_LEN = PAXI_LEN_W'(BEATS_PER_LINE - 1);
 
-  localparam int unsigned COMPARE_W = 64;
+  localparam int unsigned CHUNK_W = 11;
+  localparam int unsigned CHUNKS = PAGE_NUM_W / CHUNK_W;
 
   // One accepted AW waiting for its W beats
   typedef struct packed {
@@ -83,26 +84,27 @@ module cpt_persist_ingress
   wait_entry_t wait_head;
   logic [PAXI_LEN_W-1:0] beat_q;
 
-  // Page compare as a tree of greater and equal pairs. The address comes
-  // straight from the port and the result feeds the epoch count in the same
-  // cycle, so we keep it to a logarithmic depth rather than a ripple.
+  // Page compare in four chunks of 11 bits, each a ripple, joined by a tree.
+  // The address comes straight from the port and the result must reach the
+  // epoch unit's flops in the same cycle, which a 44-bit ripple misses.
   function automatic logic page_at_least(input logic [PAGE_NUM_W-1:0] page_value,
                                          input logic [PAGE_NUM_W-1:0] bound);
-    logic [COMPARE_W-1:0] greater;
-    logic [COMPARE_W-1:0] equal;
-    greater = '0;
-    equal   = '1;
-    for (int b = 0; b < PAGE_NUM_W; b++) begin
-      greater[b] = page_value[b] && !bound[b];
-      equal[b]   = page_value[b] == bound[b];
-    end
-    for (int span = 1; span < COMPARE_W; span = span * 2) begin
-      for (int b = 0; b + span < COMPARE_W; b = b + 2 * span) begin
-        greater[b] = greater[b+span] || (equal[b+span] && greater[b]);
-        equal[b]   = equal[b+span] && equal[b];
+    logic [CHUNKS-1:0] greater;
+    logic [CHUNKS-1:0] equal;
+    logic result;
+    for (int c = 0; c < CHUNKS; c++) begin
+      greater[c] = 1'b0;
+      equal[c]   = 1'b1;
+      for (int b = c * CHUNK_W; b < (c + 1) * CHUNK_W; b++) begin
+        greater[c] = (page_value[b] && !bound[b]) || (page_value[b] == bound[b] && greater[c]);
+        equal[c]   = equal[c] && page_value[b] == bound[b];
       end
     end
-    return greater[0] || equal[0];
+    result = greater[0] || equal[0];
+    for (int c = 1; c < CHUNKS; c++) begin
+      result = greater[c] || (equal[c] && result);
+    end
+    return result;
   endfunction
 
   // Lowest free slot

@@ -127,6 +127,209 @@ and dropped, up to 256 of them. At the last beat the slot table is told the
 slot is filled, for malformed writes too, so that their SLVERR never comes
 before their last beat.
 
+Slot table
+----------
+
+Each of the 16 slots is free, filling, ready or issued. The ingress takes a
+free slot at the AW handshake (filling), marks it ready at its last beat, the
+egress takes it as the pick (issued), and the last downstream beat frees it. A
+slot answered locally is freed in the cycle the egress takes it, so the egress
+frees at most one slot per cycle. The write record (``pslot_write_t``: AW
+fields, epoch, persistent, malformed) sits in a clock-gated bank per slot,
+written only at allocation. A discard bit beside it marks a persistent write
+that hold has turned into a local answer.
+
+Two 16 x 16 matrices order the slots, both written when a slot is allocated:
+
+- The age matrix. Row i holds the slots older than slot i, that is every
+  slot taken when i was allocated, and column i is cleared, because a new slot
+  is younger than all the others.
+- The dependency matrix. Row i holds the older slots of the same ID that have
+  not been issued yet. An issue clears its column, so a row empties exactly
+  when every earlier write of that ID has been issued. A slot issued in the
+  cycle another is allocated is left out of the new row.
+
+A slot is eligible when it is ready, its dependency row is empty, it is not
+the registered pick, and it passes the epoch rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Write
+     - Epoch rule
+   * - Local answer (malformed or discarded)
+     - none
+   * - Not persistent
+     - none
+   * - Persistent
+     - its epoch equals D, and D is not an epoch that hold discards
+
+The pick is the eligible slot whose age row has no eligible bit. It is
+computed from flops only (slot state, matrices, D and the discard mask from
+the epoch unit) and registered, and the registered pick stays until the egress
+takes it. The pick leaves out the slot it already names, so a pick taken in
+cycle t is never offered again in t+1, although its issued state only shows
+from t+1. The index and the local flag go to the egress with the record,
+which is read from the bank through the registered index.
+
+For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
+are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its
+dependency row, although it has no epoch rule of its own. When D moves to 5,
+slot 3 becomes eligible in the next cycle, is picked, and once the egress takes
+it slot 7 is free to go.
+
+Epochs and barriers
+-------------------
+
+The epoch unit keeps the current epoch E, the drained pointer D and, for each
+of the 16 epoch numbers, a 6-bit count of owed persistent writes and an error
+flag. The ingress reports each accepted persistent write, and we count it one
+cycle later to keep the window compare off the count adder. D treats the write
+as owed in that cycle. A downstream B of a persistent write (from the egress's
+B stage) lowers its epoch's count, and so does a watchdog expiry on one.
+
+D moves by one when its count, after this cycle's changes, is zero and D
+differs from E. For the last B of epoch D this happens on the edge of the B
+stage, so a DURABLE answer on that epoch and the first write of the next epoch
+follow as in this table, for a downstream B handshake in cycle n:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Event
+   * - n
+     - B handshake downstream, the egress matches it to its tracker
+   * - n+1
+     - B stage: the count of D reaches zero and D moves on this edge, the
+       waiting DURABLE entry is released and its epoch's flag goes into the
+       sticky bit
+   * - n+2
+     - the slot table picks the next epoch's write, and the response register
+       loads the DURABLE answer
+   * - n+3
+     - ``barrier_resp_valid``, and the pick is visible to the egress
+   * - n+4
+     - ``mem_awvalid`` of that write
+
+A barrier accepted outside hold closes E (E moves on the edge ending its
+handshake cycle) and takes one of eight port entries, or the drain's own
+ninth entry for a DRAIN command. An entry keeps its epoch, tag, kind, a wait
+bit (D has not passed its epoch yet) and an answer bit (an answer is owed).
+ORDER answers are owed from the handshake and DURABLE answers from the edge at
+which D passes their epoch, when the answer's status is the port's sticky bit
+together with that epoch's flag. That same edge clears the sticky bit and the
+epoch's flag. An entry closes once it no longer waits and its answer has left.
+``barrier_ready`` is low while all eight port entries are open. It is also low
+while E - D is 8 or more (9 with a drain open), which only binds after a hold
+has freed entries of epochs still owed, and a DRAIN that finds E - D above 8
+then completes at once with an error. Together these keep at most ten epochs
+live, so the 16 epoch numbers never alias.
+
+One response register drives the barrier response port. When it is free, the
+answer that waits longest goes first: an answer given in hold, then owed
+entry answers by entry number, then the answer of a barrier accepted in this
+cycle, which is how an ORDER answer reaches the port in the cycle after its
+handshake. The drain's completion goes to the register block as a one-cycle
+pulse with its error bit, from its own sticky bit.
+
+Errors and hold
+---------------
+
+A persistent B with SLVERR or DECERR, or a watchdog expiry on a persistent
+write, sets the epoch's flag, sends the log entry to the register block and
+enters hold at that epoch F, on the edge of the B stage. Two failures in one
+cycle, or a failure while in hold, keep the earlier epoch, measured from D.
+RESUME from the register block ends the hold, and a failure in the same cycle
+starts a new one.
+
+While hold lasts, the epoch unit drives a 16-bit discard mask, set for every
+epoch after F. The mask is a register, computed from the next values of hold,
+F and E, so the slot table's pick reads it from flops. Because E does not move
+in hold and every live epoch lies between D and E, the epochs after F are
+F + 1 to E. A flop remembers when D has passed F in hold, after which every
+epoch is in the mask. The mask does three things:
+
+- The slot table marks every waiting persistent write of a masked epoch as a
+  discard, and marks every persistent write allocated in hold at once.
+- The count of a masked epoch is cleared and its flag set. None of its writes
+  can have been issued, because only epoch D issues and D is at most F, so all
+  of them are discards. A persistent write accepted in hold is never counted
+  and flags its stamp's epoch.
+- Queue entries of epoch F and later stop waiting, and a DURABLE among them
+  answers ERROR. An outstanding drain completes with DRAIN_ERROR. These hold
+  answers leave both sticky bits alone. The failing B's own edge already ends
+  the wait of the entries of its epoch and later, so a B that empties F and
+  fails answers as in hold.
+
+A barrier accepted in hold goes straight to the response register or, when it
+is busy, to a one-entry hold answer, and ``barrier_ready`` is then low until
+that answer has left. A DRAIN in hold completes in the next cycle with
+DRAIN_ERROR.
+
+Checkers and proof
+------------------
+
+The slot-table checker asserts that a picked persistent write has epoch D and
+an epoch the mask leaves alone, and that the pick stays until taken, names a
+ready slot and is what the egress issues. It keeps its own allocation order
+and ID per slot and checks that every issue is the oldest waiting write of its
+ID. The epoch checker counts owed writes from the unit's inputs, apart from
+the unit's own counts, and asserts that every epoch with writes owed lies
+between D and E, that at most ten epochs are live, and that barrier answers
+and drain completions match their requests one for one. It also checks the
+stability of both barrier handshakes and that the barrier port is quiet in
+reset.
+
+``formal/persist_order.sby`` proves the persist-order properties on the slot
+table and epoch unit together, at four slots, two port entries and 4-bit
+counts, with the full 16 epoch numbers. The harness plays the ingress and the
+egress: it allocates free slots with the current epoch, fills and frees them
+in order, keeps four trackers for persistent writes sent downstream, and
+returns a B or an expiry only for a tracker it holds (an expiry once per write,
+and a late B after it as not persistent). It counts owed writes from slots and
+trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Property
+     - Harness assertion
+     - Checker assertion
+     - Result
+   * - A picked persistent write has epoch D, outside the discard mask
+     - ``a_pick_drained``
+     - ``a_pick_drained`` (slots)
+     - proved
+   * - No persistent write is picked while a persistent write of an earlier
+       epoch is owed
+     - ``a_pick_order``
+     - follows from the two rows around it
+     - proved
+   * - D never passes an epoch with writes owed
+     - ``a_drained_owed``
+     - ``a_drained_owed`` (epoch)
+     - proved
+   * - At most four epochs live at this size (the checker asserts ten at full size)
+     - ``a_live_epochs``
+     - ``a_live_epochs`` (epoch)
+     - proved
+
+The proof is a k-induction with smtbmc and bitwuzla at depth 6, with helper
+invariants proved alongside (the ghost slot states match the table, the counts
+match the owed writes outside masked epochs, every tracker not expired holds
+epoch D, and the mask and the D-passed-F flag follow their rule). It takes
+about 20 s in ``make formal``. Five cover statements (a persistent issue of a
+later epoch, D moving, the live limit reached, a discard answered in hold, a
+DURABLE answered OK) are reached within 16 steps, and each property failed on
+a deliberate fault in a copy of the RTL: an eligibility that ignores the epoch
+(``a_pick_order``) and a D that moves with one write still owed
+(``a_drained_owed``). The proof leaves out resets after the first cycle, the
+data path, the register block, the barrier tags and more than four slots.
+
 Egress and trackers
 -------------------
 

@@ -18,7 +18,8 @@ const
   CHECK_SERIAL: true;      -- ghost epoch serials, only with a bounded run
 
   -- Rules changed after a counterexample. false replays it.
-  KEEP_ENTRIES_IN_HOLD: true;   -- false: hold entry frees the entries it answers
+  SPAN_LIMIT: true;             -- barrier_ready and DRAIN also limited by E - D after a hold
+  KEEP_ENTRIES_IN_HOLD: false;  -- true: hold answers entries but keeps them until D passes
   RELEASE_ON_TIMEOUT: true;     -- false: a timed-out write stays owed until its late B
   WATCHDOG_NEXT: true;          -- false: the watchdog stays on the oldest write after it expired
 
@@ -129,7 +130,7 @@ begin
   n := 0;
   for i: slot_index_t do
     if i < slot_count then
-      if slots[i].kind = PERSIST & slots[i].epoch = e then
+      if slots[i].kind = PERSIST & !slots[i].discard & slots[i].epoch = e then
         n := n + 1;
       end;
     end;
@@ -230,8 +231,12 @@ begin
   -- later-epoch persistent writes in slots are answered locally
   for s: slot_index_t do
     if s < slot_count then
-      if slots[s].kind = PERSIST & rel(slots[s].epoch) > rel(e) then
+      if slots[s].kind = PERSIST & !slots[s].discard & rel(slots[s].epoch) > rel(e) then
         slots[s].discard := true;
+        assert owed[slots[s].epoch] > 0 "discard with no count owed";
+        owed[slots[s].epoch] := owed[slots[s].epoch] - 1;
+        failed[slots[s].epoch] := true;
+        note_failure(slots[s].serial);
       end;
     end;
   end;
@@ -265,6 +270,14 @@ begin
       end;
     end;
   end;
+end;
+
+-- After a hold the freed entries no longer bound E - D
+function span_allows_barrier(): boolean;
+begin
+  return !SPAN_LIMIT
+         | rel(current) < PORT_ENTRIES
+         | (drain.valid & rel(current) < PORT_ENTRIES + 1);
 end;
 
 function eligible(i: slot_index_t): boolean;
@@ -404,9 +417,15 @@ begin
   slot_count := slot_count + 1;
   next_number[id] := next_number[id] + 1;
   if kind = PERSIST then
-    owed[current] := owed[current] + 1;
     if CHECK_SERIAL then
       pending[serial_current] := pending[serial_current] + 1;
+    end;
+    if hold then
+      -- discarded at once, never owed
+      failed[current] := true;
+      note_failure(serial_current);
+    else
+      owed[current] := owed[current] + 1;
     end;
   end;
 end;
@@ -416,7 +435,7 @@ end;
 ruleset kind: barrier_kind_t do
 rule "L2 barrier"
   (ENDLESS | barriers_left > 0)
-  & (hold | entry_count < PORT_ENTRIES)
+  & (hold | (entry_count < PORT_ENTRIES & span_allows_barrier()))
 ==>
 begin
   if !ENDLESS then
@@ -453,7 +472,7 @@ begin
   if !ENDLESS then
     drains_left := drains_left - 1;
   end;
-  if hold then
+  if hold | (SPAN_LIMIT & rel(current) > PORT_ENTRIES) then
     check_answer(DRAIN, serial_current, true, true);
   else
     drain.valid := true;
@@ -492,12 +511,6 @@ begin
       t.done := true;
       t.local := true;
       t.resp := SLVERR;
-      if s.discard then
-        assert owed[s.epoch] > 0 "discard with no count owed";
-        owed[s.epoch] := owed[s.epoch] - 1;
-        failed[s.epoch] := true;
-        note_failure(s.serial);
-      end;
     else
       t.done := false;
       t.local := false;

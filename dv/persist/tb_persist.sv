@@ -239,7 +239,7 @@ module tb_persist;
         last_barrier_cycle = cycle;
       end
       if (apb_done && pwrite) begin
-        void'(cptp_model_apb_write(int'(paddr), pwdata, int'(pstrb)));
+        void'(cptp_model_apb_write(int'(paddr), pwdata, int'(pstrb), int'(pslverr)));
       end
       void'(cptp_model_end_cycle(int'(l2_awvalid), int'(l2_awready), int'(l2_wvalid),
                                  int'(l2_wready), int'(barrier_valid), int'(barrier_ready),
@@ -506,6 +506,7 @@ module tb_persist;
 
   // Software: polls STATUS, and on hold clears the log and resumes
   bit software_running;
+  bit software_busy;
   int unsigned software_resume_delay;
   int unsigned software_drain_percent;
   int unsigned software_window_percent;
@@ -513,9 +514,12 @@ module tb_persist;
   task automatic software();
     while (software_running) begin
       logic [31:0] status;
+      logic [31:0] pending;
       repeat (rand_range(20, 80)) @(negedge clk);
       if (!software_running) break;
+      software_busy = 1;
       reg_read("STATUS", status);
+      if (irq) reg_read("IRQ_STATUS", pending);
       if (status[0]) begin
         hold_seen_by_software++;
         repeat (rand_range(0, software_resume_delay)) @(negedge clk);
@@ -533,6 +537,7 @@ module tb_persist;
           default: set_window(0, WINDOW0_BASE, WINDOW0_LIMIT - REGION_BYTES / 2, 1);
         endcase
       end
+      software_busy = 0;
     end
   endtask
 
@@ -648,7 +653,7 @@ module tb_persist;
     repeat (50) @(negedge clk);
     // hold must end so that later barriers and drains are not all errors
     software_running = 0;
-    wait (!apb_busy);
+    wait (!software_busy && !apb_busy);
     wait_idle();
     if (cptp_model_hold()) begin
       reg_write("COMMAND", 32'h1);
@@ -1271,6 +1276,19 @@ module tb_persist;
     aw_accepted = 0;
     l2_beats = 0;
     mem_beats = 0;
+    l2_bs = 0;
+    responses = 0;
+    hold_seen_by_software = 0;
+    resumes = 0;
+    software_running = 0;
+    software_busy = 0;
+    trace_drained = 0;
+    trace_epoch = 0;
+    first_mem_awvalid_cycle = 0;
+    last_l2_w_cycle = 0;
+    last_mem_b_cycle = 0;
+    last_resp_valid_cycle = 0;
+    last_barrier_cycle = 0;
     foreach (tag_owed[i]) tag_owed[i] = 0;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME");

@@ -77,6 +77,12 @@ module tb_persist_mem
   endfunction
 
   function automatic void flush();
+    writes = 0;
+    error_bs = 0;
+    reordered = 0;
+    lost_count = 0;
+    snapshots = 0;
+    longest_latency = 0;
     outstanding.delete();
     early_beats = 0;
     issued = 0;

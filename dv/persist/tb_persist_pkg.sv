@@ -19,7 +19,8 @@ package tb_persist_pkg;
   import "DPI-C" function int cptp_model_l2_w(longint unsigned data_lo, longint unsigned data_hi,
                                               int strb, int last);
   import "DPI-C" function int cptp_model_barrier(int kind, int tag);
-  import "DPI-C" function int cptp_model_apb_write(int addr, int unsigned wdata, int strb);
+  import "DPI-C" function int cptp_model_apb_write(int addr, int unsigned wdata, int strb,
+                                                   int slverr);
   import "DPI-C" function int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid,
                                                    int l2_wready, int barrier_valid,
                                                    int barrier_ready, int mem_awvalid,
@@ -58,7 +59,7 @@ package tb_persist_pkg;
   localparam int STAT_ERROR_BS = 12;
 
   // Failures
-  int error_count;
+  int error_count = 0;
   int error_limit = 20;
 
   // A Verilator run ends at its first $error, so the verdict goes out first

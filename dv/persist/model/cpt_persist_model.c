@@ -105,6 +105,9 @@ static struct {
     uint32_t window[4][4];
     uint32_t persist_writes, barriers, discarded, errors;
     int drain_busy, drain_done, drain_error, status_timeout;
+    int drain_late_pending;       /* completed here, the block may not have yet */
+    uint64_t drain_epoch;
+    uint64_t drain_late_until;
 
     /* epochs */
     uint64_t e, d;
@@ -143,6 +146,7 @@ static struct {
 
     /* liveness */
     int issue_wait, answer_wait, aw_wait, w_wait, barrier_wait;
+    int irq_reported;
     uint64_t last_activity;
     uint64_t stat[CPTP_STAT_COUNT];
 
@@ -408,6 +412,7 @@ int cptp_model_l2_b(int id, int resp)
 
 static void drain_complete(int error)
 {
+    if (m.drain_busy) m.drain_late_until = m.cycle + 4;
     m.drain_busy = 0;
     m.drain_done = 1;
     m.drain_error = error;
@@ -778,9 +783,16 @@ uint32_t cptp_model_register(int addr)
     }
 }
 
+/* 1 refused, 0 taken, -1 either: a drain the model has seen complete may
+   still be outstanding in the block for a few cycles */
 static int write_refused(int addr, uint32_t wdata, int strb)
 {
-    if (addr == REG_COMMAND) return (wdata & byte_mask(strb) & 2) && m.drain_busy;
+    if (addr == REG_COMMAND) {
+        if (!(wdata & byte_mask(strb) & 2)) return 0;
+        if (m.drain_busy) return 1;
+        if (m.drain_late_pending || m.cycle <= m.drain_late_until) return -1;
+        return 0;
+    }
     return !mapped(addr) || addr == REG_ID || addr == REG_STATUS ||
            (addr >= REG_PERSIST_WRITES && addr <= REG_ERRORS);
 }
@@ -795,7 +807,7 @@ int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t
     int expect_slverr;
     if (write) {
         expect_slverr = write_refused(addr, wdata, strb);
-        if (slverr != expect_slverr) {
+        if (expect_slverr >= 0 && slverr != expect_slverr) {
             fail("APB write of %#x to %#x: PSLVERR %d, expected %d", wdata, addr, slverr, expect_slverr);
         }
         return m.failures;
@@ -822,11 +834,11 @@ int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t
 }
 
 /* Applies a completed APB write, after every other handshake of its cycle */
-int cptp_model_apb_write(int addr, uint32_t wdata, int strb)
+int cptp_model_apb_write(int addr, uint32_t wdata, int strb, int slverr)
 {
     uint32_t mask = byte_mask(strb);
     activity();
-    if (write_refused(addr, wdata, strb)) return 0;
+    if (slverr) return 0;
     switch (addr) {
     case REG_CONTROL: m.control = (m.control & ~mask) | (wdata & mask & 1); break;
     case REG_IRQ_ENABLE: m.irq_enable = (m.irq_enable & ~mask) | (wdata & mask & 0xF); break;
@@ -920,6 +932,8 @@ static void advance_drained(void)
             if (b->consumer == CONSUMER_DRAIN) {
                 drain_complete(m.sticky[CONSUMER_DRAIN]);
                 m.sticky[CONSUMER_DRAIN] = 0;
+                m.drain_late_pending = 1;
+                m.drain_epoch = b->epoch;
                 remove_barrier(i--);
             } else if (b->kind == CPTP_BARRIER_DURABLE) {
                 b->due = 1;
@@ -937,6 +951,10 @@ static void advance_drained(void)
     /* deadlines run from the late pointer */
     while (m.d_late < m.d && m.owed[epoch_index(m.d_late)] == 0 && m.late[epoch_index(m.d_late)] == 0) {
         int steps = (int)(m.e - m.d_late);
+        if (m.drain_late_pending && m.drain_epoch == m.d_late) {
+            m.drain_late_pending = 0;
+            m.drain_late_until = m.cycle + 4 + 2 * (uint64_t)steps;
+        }
         for (int i = 0; i < m.queue_count; i++) {
             barrier_t *b = &m.queue[i];
             if (b->due && !b->deadline_set && b->epoch == m.d_late) {
@@ -1112,9 +1130,15 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
         m.barrier_wait = 0;
     }
 
+    /* reported once until it agrees again */
     if (cptp_model_quiet() && irq != ((m.irq_status & m.irq_enable) != 0)) {
-        fail("irq %d, expected %d (IRQ_STATUS %#x, IRQ_ENABLE %#x)", irq,
-             (m.irq_status & m.irq_enable) != 0, m.irq_status, m.irq_enable);
+        if (!m.irq_reported) {
+            fail("irq %d, expected %d (IRQ_STATUS %#x, IRQ_ENABLE %#x)", irq,
+                 (m.irq_status & m.irq_enable) != 0, m.irq_status, m.irq_enable);
+        }
+        m.irq_reported = 1;
+    } else {
+        m.irq_reported = 0;
     }
     return m.failures;
 }

@@ -47,7 +47,7 @@ int  cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int l
                       int prot, int qos);
 int  cptp_model_l2_w(uint64_t data_lo, uint64_t data_hi, int strb, int last);
 int  cptp_model_barrier(int kind, int tag);
-int  cptp_model_apb_write(int addr, uint32_t wdata, int strb);
+int  cptp_model_apb_write(int addr, uint32_t wdata, int strb, int slverr);
 
 /* Levels seen in the cycle, for the liveness and backpressure checks */
 int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_wready,

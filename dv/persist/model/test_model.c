@@ -49,7 +49,7 @@ static void start(void)
 static void apb(int addr, unsigned value)
 {
     cptp_model_apb_check(1, addr, value, 0xF, 0, 0);
-    cptp_model_apb_write(addr, value, 0xF);
+    cptp_model_apb_write(addr, value, 0xF, 0);
     step();
 }
 

@@ -73,6 +73,7 @@ typedef struct {
     int b_done;
     int resp;
     int expired;
+    int released; /* a persistent write whose debt its expiry ended */
     uint64_t accept_cycle;
     uint64_t issue_cycle;
     uint64_t oldest_since;
@@ -491,7 +492,7 @@ int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int l
     if (w->persistent) {
         for (int i = 0; i < m.live_count; i++) {
             write_t *o = &m.live[i];
-            if (o->persistent && !o->discard && !o->b_done && o->epoch < w->epoch) {
+            if (o->persistent && !o->discard && !o->b_done && !o->released && o->epoch < w->epoch) {
                 fail("persist order: write ID %d addr %#llx of epoch %d issued while persistent write ID %d addr %#llx of epoch %d has no B",
                      id, (unsigned long long)addr, stamp(w->epoch), o->id,
                      (unsigned long long)o->addr, stamp(o->epoch));
@@ -598,7 +599,7 @@ int cptp_model_mem_b(int id, int resp)
         m.errors++;
         m.stat[CPTP_STAT_ERROR_BS]++;
     }
-    if (w->persistent) {
+    if (w->persistent && !w->released) {
         m.owed[epoch_index(w->epoch)]--;
         if (resp >= CPTP_RESP_SLVERR) {
             m.flag[epoch_index(w->epoch)] = 1;
@@ -966,33 +967,53 @@ static void advance_drained(void)
     }
 }
 
-/* The count restarts whenever another write becomes the oldest outstanding */
-static void watchdog(void)
+/* The watchdog times the oldest outstanding write that has not expired; its
+   count starts when it becomes that write */
+static write_t *timed_write(void)
 {
-    write_t *oldest = NULL;
+    write_t *timed = NULL;
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
-        if (w->issued && !w->b_done && (oldest == NULL || w->issue_number < oldest->issue_number)) oldest = w;
+        if (w->issued && !w->b_done && !w->expired &&
+            (timed == NULL || w->issue_number < timed->issue_number)) {
+            timed = w;
+        }
     }
-    if (oldest == NULL) {
+    return timed;
+}
+
+static void watchdog(void)
+{
+    write_t *timed = timed_write();
+    if (timed == NULL) {
         m.watched_number = -1;
         return;
     }
-    if (oldest->issue_number != m.watched_number) {
-        m.watched_number = oldest->issue_number;
-        oldest->oldest_since = m.cycle;
+    if (timed->issue_number != m.watched_number) {
+        m.watched_number = timed->issue_number;
+        timed->oldest_since = m.cycle;
     }
-    if (m.timeout == 0 || oldest->expired) return;
-    if (m.cycle - oldest->oldest_since < m.timeout) return;
-    oldest->expired = 1;
+    if (m.timeout == 0 || m.cycle - timed->oldest_since < m.timeout) return;
+    timed->expired = 1;
     m.status_timeout = 1;
     m.irq_status |= CPTP_IRQ_TIMEOUT;
     m.stat[CPTP_STAT_EXPIRIES]++;
     activity();
-    if (oldest->persistent) {
-        m.flag[epoch_index(oldest->epoch)] = 1;
-        log_failure(oldest, 1);
-        enter_hold(oldest->epoch, m.cycle, WATCHDOG_SLACK);
+    if (timed->persistent) {
+        timed->released = 1;
+        m.owed[epoch_index(timed->epoch)]--;
+        m.flag[epoch_index(timed->epoch)] = 1;
+        log_failure(timed, 1);
+        enter_hold(timed->epoch, m.cycle, WATCHDOG_SLACK);
+    }
+
+    /* the next write is timed from this expiry */
+    timed = timed_write();
+    if (timed != NULL) {
+        m.watched_number = timed->issue_number;
+        timed->oldest_since = m.cycle;
+    } else {
+        m.watched_number = -1;
     }
 }
 
@@ -1179,7 +1200,7 @@ int cptp_model_snapshot_check(void)
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
         int durable = w->issued && !m.pending_mark[i];
-        if (w->persistent && !w->discard && w->epoch < newest && !durable) {
+        if (w->persistent && !w->discard && !w->released && w->epoch < newest && !durable) {
             fail("snapshot: a persistent write of epoch %d is durable while write ID %d addr %#llx of earlier epoch %d is not",
                  stamp(newest), w->id, (unsigned long long)w->addr, stamp(w->epoch));
             break;

@@ -392,3 +392,245 @@ Fill and shootdown pipeline:
    has the SRAM port before the fill.
 #. A walk takes the epoch when it starts, so a walk that has not issued its
    read at the bump is still marked.
+
+Persist-ordering controller models
+==================================
+
+Two more models check the persist-ordering controller. Like the TLB's, they
+were written before its RTL settled, from its architecture and design review,
+and what they found is now in the persist interface specification.
+``model/persist_messages.m`` exchanges messages between the L2, the controller,
+memory and software, and ``model/persist_pipeline.m`` steps the issue pipeline
+one clock cycle per rule. ``model/Makefile`` derives four configurations from
+the message model by setting its constants, as for the ring. The targets are
+``run-persist_messages`` (all four configurations) and
+``run-persist_pipeline``, and ``make model`` runs them with the rest.
+
+Message model
+-------------
+
+The controller holds the slot table in age order, the tracker pool in issue
+order, the barrier queue with its drain entry, E, D, a count and an error flag
+per epoch number, the two sticky error bits, and the hold state with F. A write
+arrives as its AW handshake with its W beats. The L2 chooses its ID and whether
+it is persistent, plain or malformed, so the windows and CONTROL are not
+modelled. Memory answers the oldest outstanding write of any ID with OKAY,
+SLVERR or DECERR, or stops answering an ID for good, as a hung slave would.
+Software writes DRAIN and RESUME. A watchdog expiry is a free event on the
+write the watchdog times, so every TIMEOUT value is covered. Each action of
+the controller is one rule: accept, issue or answer locally the oldest eligible
+slot, take a B, send a B upstream in ID order, and move D past an epoch with
+nothing owed.
+
+Checks use ghost state that the hardware does not have: a position in its ID's
+order for every write and an epoch serial number that does not wrap. The
+configurations are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - configuration
+     - size
+     - events
+     - states
+     - time
+   * - ``persist_msg_order``
+     - 2 IDs, 2 slots, 2 trackers, 1 port entry and the drain entry, 3 epoch
+       numbers, 3 writes, 2 port barriers, 1 drain
+     - 1 SLVERR or DECERR, RESUME, no watchdog
+     - 602,250
+     - 18 s
+   * - ``persist_msg_hold``
+     - as ``persist_msg_order``, one of the writes may be malformed
+     - 1 error, 1 write never answered, watchdog, software never writes RESUME
+     - 1,951,029
+     - 62 s
+   * - ``persist_msg_lost``
+     - 3 trackers, 3 writes, 1 port barrier, no drain
+     - 1 write never answered, watchdog, RESUME
+     - 100,608
+     - 3 s
+   * - ``persist_msg_drain``
+     - 2 writes (one may be malformed), endless port barriers and drains
+     - 1 error, watchdog, RESUME
+     - 469,950
+     - 14 s
+
+Times are wall-clock as printed by
+``make -C model run-persist_messages THREADS=2`` on the shared eight-core
+machine at a load average of about 10, 97 s for the four.
+
+What the message model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Persist order. A persistent write is issued only when every persistent write
+  of every earlier epoch has an OKAY B or has failed (an error B, a discard in
+  hold, or a watchdog expiry). Memory may make a write durable as soon as it
+  has it, so this is the power-fail property at its strictest. Writes that are
+  not persistent are not part of it.
+* Every write gets exactly one B upstream, in its ID's order, and a local
+  answer is SLVERR.
+* A DURABLE answer or a drain completion outside hold comes only once every
+  persistent write accepted before it has its B or has failed. A write that
+  failed is reported as ERROR by the first DURABLE answer of each consumer
+  (port and drain) accepted after it. The converse, no ERROR without a failure,
+  is not checked, because ERROR answers given in hold keep the sticky bits.
+* Epoch numbers never alias: E never reaches D when it closes, and a new epoch
+  starts with nothing owed and its flag clear. The count of every epoch
+  equals the writes owed in it, queue entries stay in epoch order, and every
+  outstanding persistent write is of epoch D.
+* No deadlock, and (a Rumur liveness property) from every state a state can be
+  reached in which every barrier, drain and write is answered. Writes behind a
+  write that memory never answers are excepted, and so is a state in which
+  every tracker holds such a write, because AXI cannot take a write back.
+  ``persist_msg_hold`` checks this with RESUME never written, with the slots
+  and the queue full at the failure (design review PR-1).
+* In ``persist_msg_drain``, against an endless stream of port barriers, no
+  more port barriers are accepted while a drain is open than there are port
+  entries (8 in hardware), and from every state the drain can complete (PR-3).
+
+Two deliberate faults in a copy of the model showed that the checks can fail: an
+error B that does not set its epoch's flag stops the run with a DURABLE
+answered OK after a covered write failed, and issue without the epoch rule
+fails the invariant on outstanding persistent writes.
+
+Findings of the message model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each fix is now in the model as a constant, and setting it false replays the
+counterexample.
+
+**A write that never answers held back every later persistent write after
+RESUME.** A persistent write of epoch 0 is lost and the watchdog enters hold
+at epoch 0. After RESUME a persistent write of epoch 1 waits for D for good,
+because the lost write is still owed and expiry fires once per write. With
+more writes the slots fill and the core hangs. Now an expiry ends the write's
+debt and sets its epoch's error flag, and its late B changes no count
+(``RELEASE_ON_TIMEOUT``). Test case ``model_persist_lost_write_after_resume``.
+
+**The watchdog never timed a write behind one that had already expired.** A
+plain write and a persistent write of one ID are both lost. The watchdog
+expires on the plain write, which does not hold, and then stays on it as the
+oldest outstanding write, so the persistent write is never timed and its
+DURABLE barrier never answers. The watchdog now moves on to the next
+unexpired write (``WATCHDOG_NEXT``). Test case
+``model_persist_watchdog_behind_expired``.
+
+**Hold entry freed the queue entries, and E could then reach D.** With eight
+port barriers and a drain open, a failure at F = D frees all nine entries. If
+epoch D still owes a write after RESUME, seven more barriers take E - D to 16,
+and D = E then reads as nothing owed. The specification now keeps
+``barrier_ready`` low while E - D is 8 or more (9 with a drain open) and
+completes a DRAIN at once with DRAIN_ERROR while E - D is above 8
+(``SPAN_LIMIT``). Keeping answered entries open until D passes them
+(``KEEP_ENTRIES_IN_HOLD``) passes as well. Test case
+``model_persist_hold_entry_alias``.
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Cycle timing, so the same-cycle rules of D3 (a write or a DRAIN in a port
+  barrier's handshake cycle), the cycle from which hold applies and the
+  APB timing of windows, CONTROL and commands.
+* The barrier response port. Answers are delivered in the step that gives
+  them, so its backpressure and the order of answers ready together are left
+  to the testbench.
+* Reset, the registers, counters, interrupts and the error log contents.
+* Sizes above the table's, and all events in one configuration. An earlier
+  version with 2 port entries, 3 trackers, 4 writes, 3 port barriers, an
+  error, a lost write and the watchdog had not finished after 38 million
+  states in ten minutes. With the sizes of ``persist_msg_order`` and all those
+  events it passed 7.4 million states in 214 s, too close to the limit, so the
+  events are split over the configurations above. Malformed bursts appear only
+  in ``persist_msg_hold`` and ``persist_msg_drain``.
+
+Pipeline model
+--------------
+
+The pipeline model is synchronous like the TLB's: one rule firing is one
+cycle, and each register takes its next value from the state at the start of
+the cycle. The inputs of a cycle (an upstream AW and whether it is persistent,
+the W beat of the oldest filling slot, a DURABLE barrier, downstream
+``awready``, and which ID's B returns) are rule parameters. It has three slots,
+two trackers, two queue entries, four epoch numbers, two IDs, three writes and
+two barriers. Writes have one beat, which leaves downstream with its AW, and
+the upstream B and the barrier response port are always ready.
+
+The stages are the ones in the plan. The last W beat in cycle n sets the slot
+ready at the end of n. Eligibility and the oldest pick read the registered
+slot table and D in n+1 and load the pick register, which loads the AW output
+register in n+2, so AWVALID is high in n+3. The pick register moves on when
+the AW register is empty or hands shake, and the handshake waits for a free
+tracker. These are the only stalls. A downstream
+B is matched to the oldest outstanding tracker of its ID in its handshake
+cycle, and the B stage in the next cycle lowers the count and moves D on the
+same edge when it empties a closed epoch D. An AW into the epoch that the B
+stage lowers applies both changes. The queue head compares its epoch with the
+registered D and loads the answer register.
+
+It has 40,627 states and takes 23 s in ``make -C model run-persist_pipeline
+THREADS=2``. Each cycle tries 192 input combinations, which is where the time
+goes. With four writes it had 288,325 states and took 247 s.
+
+What the pipeline model checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Persist order at the downstream handshake, per-ID order of upstream B's, the
+  counts against the writes owed, and D never past E with every owed epoch
+  between D and E.
+* The Timing figures of the interface specification, as invariants on ghost
+  timers. A write that is alone when its last W beat arrives in n, and
+  eligible, has AWVALID in n+3. After a B in n that leaves the closed epoch D
+  with nothing owed, D has moved by the start of n+2, a DURABLE barrier waiting
+  on that epoch has its answer valid in n+3, and the oldest ready write of the
+  next epoch has AWVALID in n+4 when nothing else is picked in between and
+  ``awready`` is high. Each check fails when moved one cycle earlier, so the
+  figures are exact.
+* From every state all writes and barriers can be answered (liveness).
+
+Findings of the pipeline model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+**The B stage moved D past E.** A single persistent write of the current
+epoch (D = E = 0) gets its B. The B stage sees a count of 1 for epoch D and
+moves D to 1 while E is still 0. A persistent write accepted next is stamped 0
+and waits until D wraps through every epoch number. The B stage now moves D
+only while D differs from E (``B_MOVE_NEEDS_CLOSED``), and the count-zero rule
+moves it a cycle later when a barrier closes E in the B's cycle. Test case
+``model_persist_b_stage_current_epoch``.
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Errors, hold, the watchdog, local answers and malformed bursts, which the
+  message model covers without timing.
+* ORDER barriers and the drain, which close epochs as a DURABLE barrier does.
+* Bursts of more than one beat, the data buffer, and backpressure on the
+  upstream B and the barrier response.
+* The line-write rate (design review PR-5), which the test ``targets``
+  measures.
+
+Decisions for the specification
+-------------------------------
+
+The persist models needed these rules, which the interface specification now
+states or which its owners were asked to add.
+
+#. A DURABLE answer takes in the flag of the epoch that D is passing before it
+   reports, so a failure in the barrier's own epoch reaches that barrier.
+#. An epoch's flag clears as D passes it.
+#. A local answer takes a tracker. When every tracker holds a write that
+   memory never answers, or one behind it in its ID's order, the block stops,
+   hold included.
+#. F equals D at hold entry, because a persistent write is issued only in
+   epoch D, so a second failure never lowers F.
+#. A discarded write's epoch flag is set no later than its count is cleared,
+   or D could pass the epoch before the flag is taken in.
+#. The B stage moves D only while D differs from E.
+#. A picked write counts as issued for its ID's order from the cycle after the
+   pick.
+#. A downstream B is matched to its tracker in its handshake cycle, and the
+   B stage lowers the count in the next one.
+#. The tracker of a write is reserved when it enters the AW output register,
+   so that AWVALID never drops. The model takes it at the handshake, which
+   orders writes the same way.

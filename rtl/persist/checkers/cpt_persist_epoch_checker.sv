@@ -102,6 +102,10 @@ module cpt_persist_epoch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (current - drained) <= PEPOCH_W'(LIVE_SPAN));
 
+  a_epochs_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((drained - $past(drained)) <= PEPOCH_W'(1)) && ((current - $past(current)) <= PEPOCH_W'(1)));
+
   a_owed_known :
   assert property (@(posedge clk) disable iff (!rst_n) !owed_underflow);
 

@@ -34,7 +34,9 @@ module cpt_persist_slots_checker
     input logic [NUM_PEPOCHS-1:0] epoch_slots_discard,
 
     input logic [NUM_SLOTS-1:0] slot_pending,
-    input logic [NUM_SLOTS-1:0] slot_ready
+    input logic [NUM_SLOTS-1:0] slot_ready,
+    input logic [NUM_SLOTS-1:0] eligible,
+    input logic [NUM_SLOTS-1:0] pick_onehot
 );
 
   localparam int unsigned SEQ_W = 32;
@@ -51,6 +53,11 @@ module cpt_persist_slots_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_persist |-> (pick_epoch == epoch_slots_drained) &&
       !epoch_slots_discard[pick_epoch]);
+
+  // The age order is total, so exactly one eligible slot is the oldest
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(pick_onehot) && ((eligible == '0) || (pick_onehot != '0)));
 
   // Slot life
   a_alloc_free :
@@ -152,5 +159,7 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .epoch_slots_drained       (epoch_slots_drained),
     .epoch_slots_discard       (epoch_slots_discard),
     .slot_pending              (slot_pending),
-    .slot_ready                (slot_ready)
+    .slot_ready                (slot_ready),
+    .eligible                  (eligible),
+    .pick_onehot               (pick_onehot)
 );

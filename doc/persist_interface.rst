@@ -534,3 +534,25 @@ Where requests meet
 Findings of the protocol models
 -------------------------------
 
+Two Murphi models checked the ordering rules before the RTL settled (``make model``, targets ``run-persist_messages`` and ``run-persist_pipeline``). The message model exchanges writes, barriers, B responses and software commands between the L2, the block, memory and software, with memory answering out of order across IDs, with errors and with writes that never answer. The pipeline model steps the slot table, the pick, the trackers, the B stage and the barrier queue one cycle at a time. Both check persist order, each ID's B order, DURABLE answers against the writes they cover, and that nothing hangs. The protocol models document gives their sizes and what they leave out. Four rules of this specification come from counterexamples, and each counterexample is a test case of the same name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case found
+     - rule now specified
+     - test case
+   * - a persistent write that never answers expires, software writes RESUME, and every later persistent write waits for D for good
+     - a watchdog expiry on a persistent write ends its debt and sets its epoch's error flag, and its late B changes no count
+     - ``model_persist_lost_write_after_resume``
+   * - a plain write and a persistent write of one ID never answer, the watchdog expires on the plain one and never times the other, and its DURABLE barrier is never answered
+     - the watchdog moves on to the next unexpired outstanding write after an expiry
+     - ``model_persist_watchdog_behind_expired``
+   * - hold entry frees nine queue entries while epoch D still owes a write, and after RESUME seven more barriers take E - D to 16
+     - outside hold ``barrier_ready`` is also low while E - D is 8 or more (9 with a drain open), and a DRAIN with E - D above 8 completes at once with DRAIN_ERROR
+     - ``model_persist_hold_entry_alias``
+   * - the last B of the current epoch (D = E) is seen with a count of 1 and the B stage moves D past E
+     - the B stage moves D only while D differs from E, otherwise the count-zero rule moves it
+     - ``model_persist_b_stage_current_epoch``
+
+The pipeline model also checks the latency figures above, with one-beat writes and ``mem_awready`` high. A lone eligible write has ``mem_awvalid`` three cycles after its last W beat. After a B in cycle n that empties a closed epoch D, D has moved by n+2, a DURABLE answer waiting on it is valid in n+3 and the next epoch's oldest held write has ``mem_awvalid`` in n+4. None of them holds one cycle earlier.

@@ -452,7 +452,7 @@ module cpt_persist_egress
 
   // B stage to the epoch unit and the error counter. An expired write's debt
   // ended at its expiry, so its late B goes to the epoch unit as not
-  // persistent.
+  // persistent, also when the B comes in the expiry cycle itself.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_stage_valid_q      <= 1'b0;
@@ -463,10 +463,11 @@ module cpt_persist_egress
     end else begin
       b_stage_valid_q <= b_fire && b_found;
       if (b_fire && b_found) begin
-        b_stage_id_q         <= mem_b.id;
-        b_stage_epoch_q      <= tracker_q[b_index].epoch;
-        b_stage_persistent_q <= tracker_q[b_index].persistent && !tracker_q[b_index].expired;
-        b_stage_resp_q       <= mem_b.resp;
+        b_stage_id_q <= mem_b.id;
+        b_stage_epoch_q <= tracker_q[b_index].epoch;
+        b_stage_persistent_q <= tracker_q[b_index].persistent && !tracker_q[b_index].expired
+            && !(watch_expire && watch_index == b_index);
+        b_stage_resp_q <= mem_b.resp;
       end
     end
   end
@@ -495,10 +496,8 @@ module cpt_persist_egress
   // one behind it is timed from the expiry on.
   assign watch_same = watch_have_q && !watch_done_q && watch_found;
   assign watch_age = watch_same ? watch_age_q + 1'b1 : '0;
-  // A write whose B arrives in its expiry cycle has answered in time
   assign watch_expire = regs_egress_timeout != '0 && watch_found
-      && watch_age == regs_egress_timeout
-      && !(b_fire && b_found && b_index == watch_index);
+      && watch_age == regs_egress_timeout;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

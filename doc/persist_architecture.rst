@@ -108,9 +108,10 @@ free one. The AW fields are checked and classified in the handshake cycle:
   one, must not carry out of the line.
 - A write is persistent when ordering is enabled, it is not malformed, and its
   page lies in an enabled window. The eight page compares (base and limit of
-  four windows) run from the input port into the epoch count in one cycle, so
-  each compare is a logarithmic tree of greater and equal pairs rather than a
-  44-bit ripple.
+  four windows) run from the input port to flops in the slot table, the epoch
+  unit and the registers in the same cycle. A 44-bit ripple compare missed the
+  clock there, so each compare is built from four 11-bit ripple chunks joined
+  by a short tree.
 - The epoch stamp is the epoch unit's current epoch, a flop, so a barrier in
   the same cycle moves the epoch only for later writes.
 
@@ -385,7 +386,12 @@ positions, which move. The age counter restarts at zero on either event and
 expiry fires when it reaches TIMEOUT. The expired tracker is marked, so the
 watchdog moves on to the write behind it and times it from the expiry. Expiry
 is registered once and goes to the registers (STATUS.TIMEOUT) and, for a
-persistent write, to the epoch unit with its ID and epoch.
+persistent write, to the epoch unit with its ID and epoch, which ends the
+write's debt there. The write keeps its tracker, and its late B still goes
+upstream, but the B stage reports it to the epoch unit as not persistent so
+that it is not counted twice. This also holds for a B that arrives in the
+expiry cycle itself, and we compare the two indices only on the way into the B
+stage register, to keep the B match off the expiry path.
 
 Reset
 -----
@@ -404,8 +410,12 @@ Cells and timing
 ----------------
 
 ``make synth-persist`` (with ``PERSIST_KEEP=1`` for the split by unit) gave
-14,338 cells without the three register-file macros, against the budget of
-12,000, and a worst setup slack of -140 ps at 575 MHz. The worst path runs from
-``l2_aw`` through the ingress page compare into the epoch unit's count adder.
-By unit, the slot table took 5,140 cells, the egress 4,286, the registers
-1,802, the epoch unit 1,604 and the ingress 1,475.
+14,918 cells without the three register-file macros on commit c4d10d9, against
+the specification's budget of 12,000, with a worst setup slack of +1.5 ps at
+575 MHz (ideal clock). By unit, the slot table took 5,006 cells, the egress
+4,501, the epoch unit 2,142, the registers 1,818 and the ingress 1,420. The
+budget is missed by about 2,900 cells.
+
+In the egress most of the area is the tracker queue (32 entries of 15 bits
+with a three-way input each), its four 32-entry searches and the two-entry
+W output queue of 149 bits.

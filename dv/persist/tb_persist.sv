@@ -976,6 +976,38 @@ module tb_persist;
     run_random(writes_per_test, 1);
   endtask
 
+  // Every register with random data and strobes, read-only and unmapped
+  // addresses included; a little traffic runs between the accesses
+  task automatic test_registers();
+    int addresses[] = '{12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C,
+                        12'h020, 12'h024, 12'h028, 12'h02C, 12'h030, 12'h03C, 12'h040, 12'h044,
+                        12'h048, 12'h04C, 12'h050, 12'h064, 12'h07C, 12'h080, 12'h0FC, 12'hFFC,
+                        12'h005, 12'h042};
+    logic [31:0] value;
+    setup_windows();
+    for (int i = 0; i < 400; i++) begin
+      int addr = addresses[rand_range(0, addresses.size() - 1)];
+      if (chance(50)) begin
+        addr_read(addr, value);
+      end else begin
+        logic [31:0] data;
+        logic [3:0] strobes;
+        data = 32'(rng_next());
+        strobes = 4'(rand_range(0, 15));
+        // A long watchdog limit, written whole, so that the traffic never times out
+        if (addr == 12'h018) begin
+          data = data & 32'h0000_FFFF | 32'h0000_1000;
+          strobes = 4'hF;
+        end
+        addr_write(addr, data, strobes);
+      end
+      if (chance(10)) push_random_write();
+      if (chance(5)) push_barrier(chance(50));
+    end
+    wait_idle();
+    if (cptp_model_hold()) reg_write("COMMAND", 32'h1);
+  endtask
+
   // Protocol-model counterexamples, as directed tests
 
   // Software resumes after a hold entered by a watchdog expiry
@@ -1364,6 +1396,7 @@ module tb_persist;
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "random_init": test_random_init();
       "targets": test_targets();
+      "registers": test_registers();
       "model_persist_lost_write_after_resume": test_lost_write_after_resume();
       "model_persist_hold_entry_alias": test_hold_entry_alias();
       "model_persist_watchdog_behind_expired": test_watchdog_behind_expired();

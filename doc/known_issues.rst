@@ -18,7 +18,6 @@ Features and checks not done
 
 - Sign-off (``make pnr``) runs no DRC deck beyond the router's own rules and no LVS, because the PDK has neither for ASAP7. It writes the flow's antenna, slew, capacitance and fan-out reports but does not check them, and it runs the gate-level tests on the synthesized netlist with zero delays, not on the routed netlist with its delays.
 - The router's sign-off reading of timing (its sign-off aim, see tools/README.rst) is the only one run. No separate timing tool checks the routed layout.
-- The ring model's ``ring_reset`` configuration took 30 minutes with two threads on a heavily loaded shared machine, over the five-minute limit for a model run. It was not timed on an idle machine, where the same configuration before the fairness rules took 80 s.
 - The ring's injection bound (261 ring commands on 16 nodes) is model-checked only on two and three nodes with a lower threshold. For 16 nodes it rests on the argument in doc/architecture.rst and on the ``ring_fair`` test, which checks it on every command of one seed. No bound in cycles is given, because a node's time per command depends on how long its downstream neighbour refuses flits.
 
 Weaknesses found by review and tests

@@ -56,7 +56,7 @@ Each configuration adds a few things:
      - 2 resets of node 0, 1 marker timeout per reset, command timeouts,
        software acknowledges
      - 12,242,019
-     - 1,802 s
+     - 128 s
    * - ``ring_traffic``
      - 2 nodes, endless pushes with up to 3 outstanding per node, endless
        fences
@@ -74,13 +74,12 @@ Each configuration adds a few things:
      - 90,480
      - 21 s
 
-The starvation threshold is 2 in every configuration. Times are wall-clock as
-printed by ``make model THREADS=2`` on a shared eight-core machine whose load
-average stood between 20 and 50 during these runs. ``ring_reset`` therefore
-took 30 minutes there, over the five-minute limit. Before the fairness rules it
-had 11,620,687 states and took 80 s with eight threads on an idle machine, and
-its 5 % more states now should take about as long there, but that was not
-measured. The other runs stayed under five minutes even on the loaded machine.
+The starvation threshold is 2 in every configuration. The ``ring_reset`` time
+is the checker's own figure from ``make model`` with the default thread count
+(every core of an eight-core machine), run while the load average rose from
+about 1 to 4. Its compile added 26 s, so the whole run took 154 s. The other
+times were printed by ``make model THREADS=2`` on the same machine while its
+load average stood between 20 and 50. Every run is under the five-minute limit.
 
 What the ring model checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

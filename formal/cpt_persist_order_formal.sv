@@ -295,8 +295,8 @@ module cpt_persist_order_formal
   always_comb begin
     mask_ok = 1'b1;
     for (int e = 0; e < NUM_PEPOCHS; e++) begin
-      if (discard[e] != (hold && (u_epoch.passed_q || ((PEPOCH_W'(e) != u_epoch.failed_q) &&
-          ((PEPOCH_W'(e) - u_epoch.failed_q) <= (current - u_epoch.failed_q)))))) begin
+      if (discard[e] != (hold && (PEPOCH_W'(e) != u_epoch.failed_q) &&
+                         ((PEPOCH_W'(e) - u_epoch.failed_q) <= (current - u_epoch.failed_q)))) begin
         mask_ok = 1'b0;
       end
     end

@@ -239,9 +239,10 @@ module cpt_persist_epoch
   end
 
   // Hold and the failed epoch
-  // Two failures in one cycle, or a failure in hold, keep the earlier epoch.
-  // Once D has passed F in hold, every live epoch is after F and the distance
-  // from D no longer tells, so a flop remembers that case.
+  // Only epoch D issues, and D cannot pass a write still out, so every
+  // failure is of epoch D and a failure in hold sets F to D again. Once D has
+  // passed F in hold no failure can come, and a flop remembers that case so
+  // that F is kept all the same.
   logic                fail_any;
   logic [PEPOCH_W-1:0] fail_epoch;
   logic                fail_from_expiry;
@@ -257,10 +258,9 @@ module cpt_persist_epoch
   assign hold_d    = fail_any || hold_stay;
 
   always_comb begin
-    fail_from_expiry = !b_failed || (egress_epoch_expiry_valid &&
-        ((egress_epoch_expiry_epoch - drained_q) < (egress_epoch_b_epoch - drained_q)));
+    fail_from_expiry = !b_failed;
     fail_epoch = fail_from_expiry ? egress_epoch_expiry_epoch : egress_epoch_b_epoch;
-    failed_keep = hold_stay && (passed_q || ((failed_q - drained_q) < (fail_epoch - drained_q)));
+    failed_keep = hold_stay && passed_q;
     failed_d = failed_keep ? failed_q : fail_epoch;
   end
 
@@ -276,21 +276,15 @@ module cpt_persist_epoch
   end
 
   // A failure also ends at once the wait of the entries of its epoch and
-  // later, so a B that empties F and fails answers as in hold. Each failure
-  // is compared on its own, which keeps the earlier-epoch pick off this path.
-  function automatic logic fail_covers(input logic [PEPOCH_W-1:0] epoch);
-    fail_covers = (b_failed && ((epoch - drained_q) >= (egress_epoch_b_epoch - drained_q))) ||
-        (egress_epoch_expiry_valid &&
-         ((epoch - drained_q) >= (egress_epoch_expiry_epoch - drained_q)));
-  endfunction
+  // later, which are all waiting entries since the failure is of epoch D. So
+  // a B that empties F and fails answers as in hold.
 
   // Epochs after F in hold, registered
   // The mask is computed from the next F, E and hold, so it equals the rule on
   // the registered state and reaches the slot table's pick from flops. Live
   // epochs run from D to E and E stays put in hold, so the epochs after F are
-  // those from F + 1 to E.
-  // The three candidates for the next F get their sets side by side, and the
-  // pick of F only selects among them.
+  // those from F + 1 to E, also once D has passed F. The candidates for the
+  // next F get their sets side by side, and the pick of F only selects.
   logic [NUM_PEPOCHS-1:0] discard_d;
   logic [   PEPOCH_W-1:0] current_next;
   logic [NUM_PEPOCHS-1:0] after_failed;
@@ -312,8 +306,6 @@ module cpt_persist_epoch
   always_comb begin
     if (!hold_d) begin
       discard_d = '0;
-    end else if (passed_d) begin
-      discard_d = '1;
     end else if (!fail_any || failed_keep) begin
       discard_d = after_failed;
     end else if (fail_from_expiry) begin
@@ -407,7 +399,7 @@ module cpt_persist_epoch
       entry_passed[k]  = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
       entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
           (hold_q && (entry_epoch_q[k] == failed_q)) ||
-          fail_covers(entry_epoch_q[k]));
+          fail_any);
       entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] &&
           entry_durable_q[k];
     end
@@ -537,7 +529,7 @@ module cpt_persist_epoch
   assign drain_passed  = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
   assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
       (hold_q && (drain_epoch_q == failed_q)) ||
-      fail_covers(drain_epoch_q));
+      fail_any);
   assign drain_release = drain_passed && !drain_kill;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -106,6 +106,13 @@ module cpt_persist_epoch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       ((drained - $past(drained)) <= PEPOCH_W'(1)) && ((current - $past(current)) <= PEPOCH_W'(1)));
 
+  // Only epoch D issues and D cannot pass an owed write, so every persistent B
+  // and expiry is of epoch D. The hold logic relies on it.
+  a_out_at_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((egress_epoch_b_valid && egress_epoch_b_persistent) |-> egress_epoch_b_epoch == drained) and
+      (egress_epoch_expiry_valid |-> egress_epoch_expiry_epoch == drained));
+
   a_owed_known :
   assert property (@(posedge clk) disable iff (!rst_n) !owed_underflow);
 

@@ -331,10 +331,13 @@ static int trackers_upper(void)
 }
 
 /* Slots in use: a forwarded write frees its slot at its last beat out, a
-   local answer at some point before its upstream B */
+   local answer at some point before its upstream B. Beats that went out
+   ahead of their AW belong to writes the model cannot name yet, so each
+   last beat among them frees one slot. */
 static int slots_lower(void)
 {
     int count = 0;
+    for (int i = 0; i < m.early_count; i++) count -= m.early_last[i];
     for (int i = 0; i < m.live_count; i++) {
         const write_t *w = &m.live[i];
         if (local_answer(w)) count += w->beats_in < w->beats || !id_predecessors_passed(i);

@@ -474,6 +474,8 @@ Figures
 
 The B latency L of a write is the number of cycles from its downstream AW handshake to its downstream B handshake. A write holds one of 32 trackers for L + k cycles, where k = 3 is the fixed overhead of the issue and B pipelines (the tracker is taken one cycle before the AW handshake at best, and freed when the B is loaded into the upstream B register in the cycle after the downstream B handshake), and the trackers limit line writes (four beats) to 4 x 32 / (L + k) beats per cycle. The block keeps one beat per cycle in and out while L + k is at most 128 cycles, so up to L = 125, and at L = 200 the rate is 0.63 beats per cycle.
 
+``make targets-persist`` measures the timing and rate figures below at the ports, and ``make synth-persist`` the cell count.
+
 .. list-table:: Targets of the specification
    :header-rows: 1
    :widths: 64 36

@@ -241,8 +241,9 @@ Errors and hold
 
 A persistent B with SLVERR or DECERR, or a watchdog expiry on a persistent
 write, sets the epoch's flag, sends the log entry to the register block and
-enters hold at that epoch F, on the edge of the B stage. Two failures in one
-cycle, or a failure while in hold, keep the earlier epoch, measured from D.
+enters hold at that epoch F, on the edge of the B stage. Only epoch D issues
+and D cannot pass a write that is still out, so every failure is of epoch D,
+and F is simply the failing write's epoch (the epoch checker asserts this).
 RESUME from the register block ends the hold, and a failure in the same cycle
 starts a new one.
 
@@ -250,8 +251,9 @@ While hold lasts, the epoch unit drives a 16-bit discard mask, set for every
 epoch after F. The mask is a register, computed from the next values of hold,
 F and E, so the slot table's pick reads it from flops. Because E does not move
 in hold and every live epoch lies between D and E, the epochs after F are
-F + 1 to E. A flop remembers when D has passed F in hold, after which every
-epoch is in the mask. The mask does three things:
+F + 1 to E, and once D has passed F they are every live epoch. A flop
+remembers that D has passed F, so that F stays put should another failure be
+reported. The mask does three things:
 
 - The slot table marks every waiting persistent write of a masked epoch as a
   discard, and marks every persistent write allocated in hold at once.
@@ -262,8 +264,8 @@ epoch is in the mask. The mask does three things:
 - Queue entries of epoch F and later stop waiting, and a DURABLE among them
   answers ERROR. An outstanding drain completes with DRAIN_ERROR. These hold
   answers leave both sticky bits alone. The failing B's own edge already ends
-  the wait of the entries of its epoch and later, so a B that empties F and
-  fails answers as in hold.
+  the wait of every waiting entry (all of them are of epoch F or later), so a
+  B that empties F and fails answers as in hold.
 
 A barrier accepted in hold goes straight to the response register or, when it
 is busy, to a one-entry hold answer, and ``barrier_ready`` is then low until
@@ -274,13 +276,15 @@ Checkers and proof
 ------------------
 
 The slot-table checker asserts that a picked persistent write has epoch D and
-an epoch the mask leaves alone, and that the pick stays until taken, names a
-ready slot and is what the egress issues. It keeps its own allocation order
+an epoch the mask leaves alone, that exactly one eligible slot is the oldest,
+and that the pick stays until taken, names a ready slot and is what the egress
+issues. It keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
 ID. The epoch checker counts owed writes from the unit's inputs, apart from
 the unit's own counts, and asserts that every epoch with writes owed lies
-between D and E, that at most ten epochs are live, and that barrier answers
-and drain completions match their requests one for one. It also checks the
+between D and E, that at most ten epochs are live, that D and E move by one
+at most, that every persistent B and expiry is of epoch D, and that barrier
+answers and drain completions match their requests one for one. It also checks the
 stability of both barrier handshakes and that the barrier port is quiet in
 reset.
 

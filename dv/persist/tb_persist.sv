@@ -1060,6 +1060,9 @@ module tb_persist;
     push_barrier(0);
     wait (barrier_queue.size() == 0);
     software_resume();
+    // RESUME takes effect in the cycle after its APB transfer, and a write in
+    // that cycle is still one accepted during hold
+    repeat (2) @(negedge clk);
     push_write(later);
     expect_issue(later, 1000, "a write that never answers blocks later epochs after RESUME");
     u_mem.release_lost();

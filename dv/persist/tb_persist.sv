@@ -1064,7 +1064,12 @@ module tb_persist;
     // that cycle is still one accepted during hold
     repeat (2) @(negedge clk);
     push_write(later);
+    push_barrier(1);
     expect_issue(later, 1000, "a write that never answers blocks later epochs after RESUME");
+    // With the lost write still unanswered, D has passed epoch 0 and the
+    // DURABLE on epoch 1 answers ERROR; the model checks both
+    while (cptp_model_open_barriers() != 0 || barrier_queue.size() != 0) @(negedge clk);
+    check_registers();
     u_mem.release_lost();
     wait_idle();
   endtask
@@ -1072,40 +1077,68 @@ module tb_persist;
   // Hold entry frees every entry while epoch D still owes a write; after
   // RESUME the port must not run E onto D
   task automatic test_hold_entry_alias();
-    paxi_aw_t slow;
     paxi_aw_t failing;
-    logic [31:0] status;
+    paxi_aw_t owed;
     setup_windows();
     bready_percent = 100;
     resp_ready_percent = 100;
-    u_mem.latency_min = 100;
-    u_mem.latency_max = 100;
+    u_mem.latency_min = 40;
+    u_mem.latency_max = 40;
     u_mem.long_percent = 0;
-    slow = make_aw(FORM_LINE, 1);
-    slow.id = 0;
     failing = make_aw(FORM_LINE, 1);
     failing.id = 1;
-    u_mem.address_lost[slow.addr] = 1;
+    owed = make_aw(FORM_LINE, 1);
+    owed.id = 2;
     u_mem.address_resp[failing.addr] = RESP_SLVERR;
-    push_write(slow);
+    u_mem.address_lost[owed.addr] = 1;
     push_write(failing);
-    for (int i = 0; i < 8; i++) begin
-      push_barrier(i % 2);
-      push_write(make_aw(FORM_LINE, 1));
-      if (i == 3) begin
-        wait (barrier_queue.size() == 0);
-        reg_write("COMMAND", 32'h2);
-      end
-    end
+    push_write(owed);
+    wait (aw_queue.size() == 0);
+    for (int i = 0; i < 8; i++) push_barrier(0);
+    wait (barrier_queue.size() == 0);
+    reg_write("COMMAND", 32'h2);
     software_resume();
-    for (int i = 0; i < 10; i++) begin
-      push_barrier(i % 2);
-      push_write(make_aw(FORM_LINE, 1));
-    end
-    repeat (400) @(negedge clk);
-    reg_read("STATUS", status);
+    repeat (2) @(negedge clk);
+    // eight ORDER barriers back to back, refused while E - D is 9
+    for (int i = 0; i < 8; i++) push_barrier(0);
+    repeat (100) @(negedge clk);
+    if (barrier_queue.size() != 8) fail("a barrier was accepted while E - D was 9 after the hold");
+    // a drain with E - D above 8 completes at once with DRAIN_ERROR
+    reg_write("COMMAND", 32'h2);
+    repeat (40) @(negedge clk);
+    check_registers();
     u_mem.release_lost();
     wait_idle();
+    check_registers();
+  endtask
+
+  // The B stage must not move D past E on the last B of the current epoch
+  task automatic test_b_stage_current_epoch();
+    paxi_aw_t first;
+    paxi_aw_t second;
+    setup_windows();
+    aw_gap_percent = 0;
+    w_gap_percent = 0;
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.fixed_latency = 1;
+    u_mem.latency_min = 6;
+    for (int round = 0; round < 4; round++) begin
+      first = make_aw(FORM_LINE, 1);
+      first.id = 1;
+      second = make_aw(FORM_LINE, 1);
+      second.id = 1;
+      push_write(first);
+      wait (u_mem.writes != 0 && u_mem.pending() == 0 && u_mem.b_cycle.size() != 0 &&
+            u_mem.b_cycle[$] == cycle - 1);
+      // the next write of the same epoch right behind the B that emptied it
+      push_write(second);
+      push_barrier(1);
+      expect_issue(second, 20, "a write of the current epoch waited after the epoch's last B");
+      wait_idle();
+    end
   endtask
 
   // The watchdog must go on to a persistent write behind one that expired
@@ -1115,7 +1148,7 @@ module tb_persist;
     paxi_aw_t other;
     int waited = 0;
     setup_windows();
-    reg_write("TIMEOUT", 32'd200);
+    reg_write("TIMEOUT", 32'd64);
     bready_percent = 100;
     resp_ready_percent = 100;
     u_mem.latency_min = 5;
@@ -1403,6 +1436,7 @@ module tb_persist;
       "model_persist_lost_write_after_resume": test_lost_write_after_resume();
       "model_persist_hold_entry_alias": test_hold_entry_alias();
       "model_persist_watchdog_behind_expired": test_watchdog_behind_expired();
+      "model_persist_b_stage_current_epoch": test_b_stage_current_epoch();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

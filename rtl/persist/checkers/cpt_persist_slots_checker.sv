@@ -36,7 +36,8 @@ module cpt_persist_slots_checker
     input logic [NUM_SLOTS-1:0] slot_pending,
     input logic [NUM_SLOTS-1:0] slot_ready,
     input logic [NUM_SLOTS-1:0] eligible,
-    input logic [NUM_SLOTS-1:0] pick_onehot
+    input logic [NUM_SLOTS-1:0] pick_onehot,
+    input logic [NUM_SLOTS-1:0] older_q    [NUM_SLOTS]
 );
 
   localparam int unsigned SEQ_W = 32;
@@ -53,6 +54,28 @@ module cpt_persist_slots_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       pick_persist |-> (pick_epoch == epoch_slots_drained) &&
       !epoch_slots_discard[pick_epoch]);
+
+  // Age matrix: no slot is older than itself, and of two slots in use exactly
+  // one is the older
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (older_q[i][i]) begin
+        age_ok = 1'b0;
+      end
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if ((i != j) && !slots_ingress_free[i] && !slots_ingress_free[j] &&
+            (older_q[i][j] == older_q[j][i])) begin
+          age_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) age_ok);
 
   // The age order is total, so exactly one eligible slot is the oldest
   a_pick_onehot :
@@ -161,5 +184,6 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .slot_pending              (slot_pending),
     .slot_ready                (slot_ready),
     .eligible                  (eligible),
-    .pick_onehot               (pick_onehot)
+    .pick_onehot               (pick_onehot),
+    .older_q                   (older_q)
 );

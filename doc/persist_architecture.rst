@@ -413,12 +413,18 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` (with ``PERSIST_KEEP=1`` for the split by unit) gave
-14,918 cells without the three register-file macros on commit c4d10d9, against
-the specification's budget of 12,000, with a worst setup slack of +1.5 ps at
-575 MHz (ideal clock). By unit, the slot table took 5,006 cells, the egress
-4,501, the epoch unit 2,142, the registers 1,818 and the ingress 1,420. The
-budget is missed by about 2,900 cells.
+``make synth-persist`` gave 13,990 cells without the three register-file
+macros on commit 3476da3, against the specification's budget of 12,000, with a
+worst setup slack of +23.1 ps at 575 MHz (ideal clock). The budget is missed
+by about 2,000 cells. With ``PERSIST_KEEP=1``, which keeps the units apart and
+so gives up some optimization across them, the same commit gave 14,438 cells:
+the slot table 5,010, the egress 4,477, the epoch unit 1,819, the registers
+1,798 and the ingress 1,303. The worst kept path, -44.8 ps, is in the egress.
+
+In the slot table 1,456 cells are the record flops and 512 flops hold the age
+and dependency matrices. The rest is the slot state, the eligibility and pick,
+the same-ID compare at allocation and the 16-way select of the picked record
+for the egress.
 
 In the egress most of the area is the tracker queue (32 entries of 15 bits
 with a three-way input each), its four 32-entry searches and the two-entry

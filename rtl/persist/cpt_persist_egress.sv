@@ -60,7 +60,6 @@ module cpt_persist_egress
   localparam int unsigned JOB_PTR_W = 2;
   localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_PTR_W = 1;
-  localparam int unsigned COUNT_W = TRACKER_W + 1;
 
   // One forwarded write waiting for its W beats
   typedef struct packed {
@@ -127,7 +126,11 @@ module cpt_persist_egress
   logic w_fire;
 
   tracker_t tracker_q[NUM_TRACKERS];
-  logic [COUNT_W-1:0] count_q;
+  logic [NUM_TRACKERS-1:0] valid_q;
+  logic [NUM_TRACKERS-1:0] valid_d;
+  logic [NUM_TRACKERS-1:0] valid_held;
+  logic [NUM_TRACKERS-1:0] alloc_slot;
+  logic [NUM_TRACKERS-1:0] leave_mask;
   logic [NUM_TRACKERS-1:0] valid;
   logic [NUM_TRACKERS-1:0] done_q;
   logic [NUM_TRACKERS-1:0] first_q;
@@ -137,7 +140,6 @@ module cpt_persist_egress
   tracker_t tracker_held[NUM_TRACKERS];
   logic [NUM_TRACKERS-1:0] done_held;
   logic [NUM_TRACKERS-1:0] first_held;
-  logic [TRACKER_W-1:0] alloc_index;
   tracker_t alloc_tracker;
   logic [NUM_TRACKERS-1:0] alloc_id_match;
 
@@ -178,7 +180,7 @@ module cpt_persist_egress
   logic expiry_persistent_q;
 
   // Pick take
-  assign tracker_space = count_q != COUNT_W'(NUM_TRACKERS);
+  assign tracker_space = !valid_q[NUM_TRACKERS-1];
   // A local answer also waits for the AW register to empty, so that it never
   // passes an older write of its ID whose AW is still waiting for AWREADY.
   assign take = slots_egress_pick_valid && tracker_space && !aw_valid_q
@@ -309,13 +311,10 @@ module cpt_persist_egress
   assign egress_slots_freed_slot = out_head.slot;
 
   // Tracker allocation in issue order
-  assign alloc_index = count_q[TRACKER_W-1:0];
-
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      valid[t] = COUNT_W'(t) < count_q;
-    end
-  end
+  // Valid trackers fill the queue from position 0, so valid_q is a
+  // thermometer and a new tracker goes to its first zero
+  assign valid = valid_q;
+  assign alloc_slot = ~valid_q & {valid_q[NUM_TRACKERS-2:0], 1'b1};
 
   always_comb begin
     alloc_tracker.id = slots_egress_pick_write.aw.id;
@@ -360,6 +359,17 @@ module cpt_persist_egress
   assign refresh_found = refresh_valid_q && (|refresh_candidates);
   assign refresh_index = lowest(refresh_candidates);
 
+  // Positions at and above the leaving tracker take the one above them. The
+  // mask is a prefix OR in log depth, and l2_bready only enters at the end.
+  always_comb begin
+    leave_mask = up_candidates;
+    for (int span = 1; span < NUM_TRACKERS; span = span * 2) begin
+      for (int t = NUM_TRACKERS - 1; t >= span; t--) begin
+        leave_mask[t] = leave_mask[t] || leave_mask[t-span];
+      end
+    end
+  end
+
   // Tracker updates in place, then the queue closes up over a leaving tracker.
   // A B, a refresh and an allocation never touch the tracker that leaves.
   always_comb begin
@@ -368,10 +378,14 @@ module cpt_persist_egress
       done_held[t] = done_q[t];
       first_held[t] = first_q[t];
     end
-    if (take) begin
-      tracker_held[alloc_index] = alloc_tracker;
-      done_held[alloc_index] = slots_egress_pick_local;
-      first_held[alloc_index] = !(|alloc_id_match);
+    valid_held = valid_q;
+    for (int t = 0; t < NUM_TRACKERS; t++) begin
+      if (take && alloc_slot[t]) begin
+        tracker_held[t] = alloc_tracker;
+        done_held[t] = slots_egress_pick_local;
+        first_held[t] = !(|alloc_id_match);
+        valid_held[t] = 1'b1;
+      end
     end
     if (b_fire && b_found) begin
       done_held[b_index] = 1'b1;
@@ -384,20 +398,23 @@ module cpt_persist_egress
       tracker_held[watch_index].expired = 1'b1;
     end
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (up_load && TRACKER_W'(t) >= up_index) begin
+      if (up_load && leave_mask[t]) begin
         if (t == NUM_TRACKERS - 1) begin
           tracker_d[t] = '0;
           done_d[t] = 1'b0;
           first_d[t] = 1'b0;
+          valid_d[t] = 1'b0;
         end else begin
           tracker_d[t] = tracker_held[t+1];
           done_d[t] = done_held[t+1];
           first_d[t] = first_held[t+1];
+          valid_d[t] = valid_held[t+1];
         end
       end else begin
         tracker_d[t] = tracker_held[t];
         done_d[t] = done_held[t];
         first_d[t] = first_held[t];
+        valid_d[t] = valid_held[t];
       end
     end
   end
@@ -409,16 +426,14 @@ module cpt_persist_egress
       end
       done_q  <= '0;
       first_q <= '0;
-      count_q <= '0;
+      valid_q <= '0;
     end else begin
       for (int t = 0; t < NUM_TRACKERS; t++) begin
         tracker_q[t] <= tracker_d[t];
       end
       done_q  <= done_d;
       first_q <= first_d;
-      if (take != up_load) begin
-        count_q <= take ? count_q + 1'b1 : count_q - 1'b1;
-      end
+      valid_q <= valid_d;
     end
   end
 

@@ -28,11 +28,10 @@ module cpt_persist_egress_checker
     // Internal
     input logic                            take,
     input logic                            tracker_space,
-    input logic         [     TRACKER_W:0] count_q,
     input logic         [NUM_TRACKERS-1:0] valid,
     input logic         [NUM_TRACKERS-1:0] done_q,
     input logic         [NUM_TRACKERS-1:0] first_q,
-    input logic         [   TRACKER_W-1:0] alloc_index,
+    input logic         [NUM_TRACKERS-1:0] alloc_slot,
     input logic                            b_found,
     input logic                            up_load,
     input logic         [   TRACKER_W-1:0] up_index,
@@ -158,7 +157,9 @@ module cpt_persist_egress_checker
   // Picks
   a_take_needs_tracker :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    take |-> slots_egress_pick_valid && tracker_space && !valid[alloc_index]);
+    take |-> slots_egress_pick_valid && tracker_space && $onehot(
+      alloc_slot
+  ) && (alloc_slot & valid) == '0);
 
   a_issued_is_take :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);
@@ -176,11 +177,13 @@ module cpt_persist_egress_checker
     up_load |-> valid[up_index] && done_q[up_index] && first_q[up_index]);
 
   a_tracker_count :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) count_q == id_count_q);
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) $countones(
+      valid
+  ) == int'(id_count_q));
 
-  a_tracker_bound :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    count_q <= (TRACKER_W + 1)'(NUM_TRACKERS));
+  // Valid trackers sit at the bottom of the queue
+  a_tracker_packed :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) (valid & (valid + 1'b1)) == '0);
 
   a_first_only_valid :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) (first_q & ~valid) == '0);
@@ -202,8 +205,7 @@ module cpt_persist_egress_checker
     take && !slots_egress_pick_local |-> !aw_valid_q);
 
   c_trackers_full :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
-    count_q == (TRACKER_W + 1)'(NUM_TRACKERS));
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) valid[NUM_TRACKERS-1]);
 
   c_w_back_to_back :
   cover property (@(posedge clk) disable iff (!up_q || !rst_n) w_fire && mem_w.last ##1 w_fire);

@@ -518,11 +518,14 @@ Persist-ordering controller
 The controller's plan was reviewed in the same way before its RTL, by a
 reviewer with no part in it who was given the requirements and the plan, and
 that review found PR-1 to PR-5. The Murphi model of the controller's messages
-then found PM-1 to PM-3. These IDs belong to this table and are unrelated to
-the TLB's PR-1 above. The tests named here are top-level tests of
-``dv/persist/tests.list``, run in both simulators by ``make test``, and
-``persist_messages`` is the Murphi model of the controller's messages under
-``make model``.
+then found PM-1 to PM-3, and the model of its issue pipeline found PM-4. These
+IDs belong to this table and are unrelated to the TLB's PR-1 above. The tests
+named here are top-level tests of ``dv/persist/tests.list``, run in both
+simulators by ``make test``. ``persist_messages`` is the message model in its
+four configurations (``persist_msg_order``, ``persist_msg_hold``,
+``persist_msg_lost`` and ``persist_msg_drain``) and ``persist_pipeline`` the
+pipeline model, both run by ``make model``. Neither model checks the rate of
+PR-5.
 
 .. list-table::
    :header-rows: 1
@@ -545,9 +548,10 @@ the TLB's PR-1 above. The tests named here are top-level tests of
        DURABLE barriers on the failed epoch or later answer ERROR at once, and
        barriers accepted in hold are answered at once without closing an
        epoch. A watchdog expiry on a persistent write enters the same hold.
-     - ``hold_full`` (this case), ``errors``, ``second_error``, ``watchdog``
-       and ``never_answers``, and ``persist_messages`` (deadlock freedom with
-       failing and silent memory).
+     - ``hold_full`` (this case), ``errors``, ``second_error``, ``watchdog``,
+       ``never_answers``, ``model_persist_lost_write_after_resume`` and
+       ``model_persist_watchdog_behind_expired``, and ``persist_msg_hold``
+       (deadlock freedom with failing and silent memory).
    * - PR-2
      - DURABLE B1 closes epoch 0, write X joins epoch 1, DURABLE B2 closes
        epoch 1 and B1 answers OK. X then fails. B2 checked the writes since the
@@ -560,7 +564,7 @@ the TLB's PR-1 above. The tests named here are top-level tests of
        and that consumer's DURABLE answer reports and clears it.
      - ``durable_after_order_error`` (this case), ``errors`` and ``random``
        (every DURABLE status against the reference model), and
-       ``persist_messages``.
+       ``persist_msg_order``.
    * - PR-3
      - Eight port barriers are open and the L2 keeps one waiting. Software
        writes DRAIN. Each freed queue entry went to the port barrier, which
@@ -568,8 +572,8 @@ the TLB's PR-1 above. The tests named here are top-level tests of
      - hang
      - The drain has a ninth queue entry of its own. At most ten epochs are
        live, still below the 16 epoch numbers.
-     - ``drain_vs_barriers`` (this case), ``epoch_wrap``, and
-       ``persist_messages``.
+     - ``drain_vs_barriers`` (this case), ``epoch_wrap`` and
+       ``model_persist_hold_entry_alias``, and ``persist_msg_drain``.
    * - PR-4
      - The last B of epoch e arrives in cycle 0, is registered in 1, the count
        is zero in 1, D moves in 2, the pick in 3 and AWVALID in 5 by the
@@ -579,7 +583,9 @@ the TLB's PR-1 above. The tests named here are top-level tests of
        edge as the count. The figures are a DURABLE answer in n+3 and the next
        epoch's first write at AWVALID in n+4.
      - ``targets`` (``durable_answer`` and ``next_epoch_awvalid`` lines of
-       ``make targets-persist``).
+       ``make targets-persist``), and ``persist_pipeline`` (D moves on the
+       edge after the draining B, the answer in n+3 and the next AWVALID in
+       n+4, each failing one cycle earlier).
    * - PR-5
      - A single-beat write held its slot from AW to its upstream B, about
        7 + L cycles for a B latency L. Sixteen slots gave 16 / (7 + L) writes
@@ -603,7 +609,7 @@ the TLB's PR-1 above. The tests named here are top-level tests of
      - At expiry a persistent write is no longer owed, and its epoch's error
        flag is set. It keeps its tracker, and its late B goes upstream
        unchanged and changes no epoch count.
-     - ``model_persist_lost_write_after_resume``, ``persist_messages``.
+     - ``model_persist_lost_write_after_resume``, ``persist_msg_lost``.
    * - PM-2
      - Message model. Hold entry answers and frees every queue entry of
        epoch F or later. Software writes RESUME while epoch F still owes a
@@ -613,7 +619,7 @@ the TLB's PR-1 above. The tests named here are top-level tests of
      - Outside hold ``barrier_ready`` is also low while E - D is 8 or more
        with no drain open (9 with one), and a DRAIN accepted while E - D is
        above 8 completes at once with DRAIN_ERROR.
-     - ``model_persist_hold_entry_alias``, ``errors``, ``persist_messages``.
+     - ``model_persist_hold_entry_alias``, ``errors``, ``persist_msg_hold``.
    * - PM-3
      - Message model. A plain write W1 of ID 1 expires and the watchdog stays
        on it, the oldest outstanding write. A persistent write of ID 1 behind
@@ -622,4 +628,15 @@ the TLB's PR-1 above. The tests named here are top-level tests of
      - hang
      - The watchdog times the oldest outstanding write that has not expired
        and restarts its count when that write expires or gets its B.
-     - ``model_persist_watchdog_behind_expired``, ``persist_messages``.
+     - ``model_persist_watchdog_behind_expired``, ``persist_msg_lost``.
+   * - PM-4
+     - Pipeline model. A lone persistent write of epoch 0, with D = E = 0,
+       gets its B. The B stage sees the count of epoch D at one and moves D to
+       1 while E is still 0. The next persistent write is stamped 0 and waits
+       for D to wrap through all 16 numbers, and barriers in that time make E
+       and D alias.
+     - hang, data corruption
+     - The B-stage move of D also needs D to differ from E. When a barrier
+       closes E in the cycle of that B, D moves one cycle later by the
+       count-zero rule.
+     - ``model_persist_b_stage_current_epoch``, ``persist_pipeline``.

@@ -286,7 +286,7 @@ Epochs and ordering
 
 The block keeps a current epoch E, 4 bits wide, that wraps, and every accepted write is stamped with E at its AW handshake. The epoch matters only for persistent writes. Every barrier accepted outside hold closes E, which becomes E + 1 at the end of the barrier's handshake cycle. A write whose AW handshake is in the same cycle as a barrier's handshake gets the old E, so it is ordered before the barrier. The barriers are ORDER and DURABLE requests on the barrier port and the DRAIN command. Eight port barriers and one drain can be open at once, so at most ten epochs are live and their numbers never alias.
 
-A persistent write is owed from its AW handshake until its downstream B handshake, or until it is discarded in hold or its watchdog expires, whichever comes first. The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. It moves past epoch D on the edge at which the last owed write of D gets its B, or one cycle after D is seen with no write owed while D differs from E. An epoch's error flag is cleared as D moves past it, so an epoch number is clean when E reaches it again. After reset E and D are 0.
+A persistent write is owed from its AW handshake until its downstream B handshake, or until it is discarded in hold or its watchdog expires, whichever comes first. The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. It moves past epoch D on the edge at which the last owed write of D gets its B while D differs from E, or one cycle after D is seen with no write owed while D differs from E. D never passes E, so the last B of the current epoch leaves D at E. An epoch's error flag is cleared as D moves past it, so an epoch number is clean when E reaches it again. After reset E and D are 0.
 
 The issue rules:
 

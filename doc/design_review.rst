@@ -619,7 +619,7 @@ PR-5.
      - Outside hold ``barrier_ready`` is also low while E - D is 8 or more
        with no drain open (9 with one), and a DRAIN accepted while E - D is
        above 8 completes at once with DRAIN_ERROR.
-     - ``model_persist_hold_entry_alias``, ``errors``, ``persist_msg_hold``.
+     - ``model_persist_hold_entry_alias``, ``errors``, ``persist_messages``.
    * - PM-3
      - Message model. A plain write W1 of ID 1 expires and the watchdog stays
        on it, the oldest outstanding write. A persistent write of ID 1 behind

@@ -25,6 +25,8 @@ module tb_persist;
   bit              trace;
   int              trace_drained;
   int              trace_epoch;
+  longint unsigned trace_expiries;
+  logic            trace_irq;
 
   always #5 clk = ~clk;
 
@@ -245,6 +247,14 @@ module tb_persist;
                                  int'(l2_wready), int'(barrier_valid), int'(barrier_ready),
                                  int'(mem_awvalid), int'(mem_wvalid), int'(barrier_resp_valid),
                                  int'(l2_bvalid), int'(irq)));
+      if (trace && cptp_model_stat(STAT_EXPIRIES) != trace_expiries) begin
+        trace_expiries = cptp_model_stat(STAT_EXPIRIES);
+        $display("%0d model watchdog expiry %0d", cycle, trace_expiries);
+      end
+      if (trace && irq !== trace_irq) begin
+        trace_irq = irq;
+        $display("%0d irq %b", cycle, irq);
+      end
       if (trace && (cptp_model_drained() != trace_drained || cptp_model_epoch() != trace_epoch)) begin
         trace_drained = cptp_model_drained();
         trace_epoch = cptp_model_epoch();
@@ -722,6 +732,43 @@ module tb_persist;
     u_mem.error_percent = 4;
     run_random(writes_per_test, 1);
     if (cptp_model_stat(STAT_HOLDS) == 0) fail("no hold was entered");
+  endtask
+
+  // Errors and writes that never answer under random traffic, with the
+  // watchdog on; the memory answers its lost writes late, now and then
+  task automatic test_errors_watchdog();
+    barrier_percent = 20;
+    durable_percent = 60;
+    lag_percent = 10;
+    u_mem.error_percent = 2;
+    u_mem.lose_percent = 1;
+    // AWREADY high, so that a write's age starts at a known distance from
+    // its AW handshake
+    u_mem.aw_ready_percent = 100;
+    setup_windows();
+    reg_write("IRQ_ENABLE", 32'hF);
+    reg_write("TIMEOUT", 32'd400);
+    software_running = 1;
+    fork
+      software();
+      while (software_running) begin
+        repeat (rand_range(500, 3000)) @(negedge clk);
+        u_mem.release_lost();
+      end
+    join_none
+    random_traffic(writes_per_test);
+    wait_queue_below(1);
+    repeat (50) @(negedge clk);
+    software_running = 0;
+    wait (!software_busy && !apb_busy);
+    u_mem.lose_percent = 0;
+    u_mem.release_lost();
+    wait_idle();
+    if (cptp_model_hold()) begin
+      reg_write("COMMAND", 32'h1);
+      resumes++;
+    end
+    if (cptp_model_stat(STAT_EXPIRIES) == 0) fail("no watchdog expiry happened");
   endtask
 
   task automatic test_windows();
@@ -1413,6 +1460,7 @@ module tb_persist;
       "barrier_with_write": test_barrier_with_write();
       "buffer_full": test_buffer_full();
       "errors": test_errors();
+      "errors_watchdog": test_errors_watchdog();
       "second_error": test_second_error();
       "hold_full": test_hold_full();
       "durable_after_order_error": test_durable_after_order_error();

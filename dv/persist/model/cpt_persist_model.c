@@ -801,7 +801,17 @@ static int write_refused(int addr, uint32_t wdata, int strb)
            (addr >= REG_PERSIST_WRITES && addr <= REG_ERRORS);
 }
 
-int cptp_model_quiet(void) { return m.cycle - m.last_activity >= CPTP_QUIET_CYCLES; }
+static write_t *timed_write(void);
+
+/* Quiet: no handshake for a while, and no watchdog expiry due soon, because
+   the block may count a write's age from its tracker, a few cycles before
+   the AW handshake that the model sees */
+int cptp_model_quiet(void)
+{
+    write_t *timed = timed_write();
+    if (m.timeout != 0 && timed != NULL && timed->oldest_since + m.timeout <= m.cycle + 8) return 0;
+    return m.cycle - m.last_activity >= CPTP_QUIET_CYCLES;
+}
 
 /* Checks a completed APB transfer against the registers as they stood at
    the start of the cycle. Registers that move with traffic are compared only
@@ -1010,11 +1020,12 @@ static void watchdog(void)
         enter_hold(timed->epoch, m.cycle, WATCHDOG_SLACK);
     }
 
-    /* the next write is timed from this expiry */
+    /* The next write is timed from this expiry: its count is zero in the
+       cycle after it, as a count that starts where the expiry is seen */
     timed = timed_write();
     if (timed != NULL) {
         m.watched_number = timed->issue_number;
-        timed->oldest_since = m.cycle;
+        timed->oldest_since = m.cycle + 1;
     } else {
         m.watched_number = -1;
     }

@@ -326,8 +326,8 @@ trackers.
 The proof is a k-induction with smtbmc and bitwuzla at depth 6, with helper
 invariants proved alongside (the ghost slot states match the table, the counts
 match the owed writes outside masked epochs, every tracker not expired holds
-epoch D, and the mask and the D-passed-F flag follow their rule). It takes
-about 20 s in ``make formal``. Five cover statements (a persistent issue of a
+epoch D, and the mask and the D-passed-F flag follow their rule). It took 43 s
+in ``make formal`` on commit 3476da3, beside the other three jobs. Five cover statements (a persistent issue of a
 later epoch, D moving, the live limit reached, a discard answered in hold, a
 DURABLE answered OK) are reached within 16 steps, and each property failed on
 a deliberate fault in a copy of the RTL: an eligibility that ignores the epoch

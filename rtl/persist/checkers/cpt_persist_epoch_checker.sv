@@ -189,6 +189,10 @@ module cpt_persist_epoch_checker
   a_reset_quiet :
   assert property (@(posedge clk) first_edge_seen && !rst_n |-> !barrier_ready && !barrier_resp_valid);
 
+  // E and D leave reset at zero
+  a_reset_epochs :
+  assert property (@(posedge clk) first_edge_seen && $rose(rst_n) |-> (current == '0) && (drained == '0));
+
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       epoch_regs_open_barriers == QUEUE_W'(PORT_ENTRIES + 1));

@@ -332,7 +332,7 @@ ERROR answers given because of hold leave both sticky bits as they are, so the f
 Watchdog
 --------
 
-TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog times the oldest write outstanding downstream (issued, B not yet seen) that has not expired yet. Its count starts at zero when a write becomes that write, which happens at its issue when no older unexpired write is outstanding, or when the write timed before it gets its B or expires. A write that is not the one timed does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write, and then moves on to the next write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, ends the write's debt (it is no longer owed, so D can move past its epoch), logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back. The write keeps its tracker, and its late B is passed upstream unchanged, counts in ERRORS when it is SLVERR or DECERR, and changes no epoch count or flag.
+TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog times the oldest write outstanding downstream (issued, B not yet seen) that has not expired yet. For the watchdog a write is issued when its tracker is taken, which is at least one cycle before its AW handshake. A write becomes the timed write at its issue when no older unexpired write is outstanding, or when the write timed before it gets its B or expires. Its count is zero in the cycle after that event and rises by one each cycle, and a write that is not the timed one does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write, so a write that becomes the timed one at an expiry in cycle n expires in cycle n + TIMEOUT + 1 if it is still waiting. It then moves on to the next write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, ends the write's debt (it is no longer owed, so D can move past its epoch), logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back. The write keeps its tracker, and its late B is passed upstream unchanged, counts in ERRORS when it is SLVERR or DECERR, and changes no epoch count or flag.
 
 A write that never gets its B keeps its tracker for ever, and the later writes of its ID wait behind it for their upstream B. An interconnect that stops answering one ID therefore stops the block once that ID holds all 32 trackers, hold included, because the block cannot take a write back.
 

@@ -285,8 +285,8 @@ the unit's own counts, and asserts that every epoch with writes owed lies
 between D and E, that at most ten epochs are live, that D and E move by one
 at most, that every persistent B and expiry is of epoch D, and that barrier
 answers and drain completions match their requests one for one. It also checks the
-stability of both barrier handshakes and that the barrier port is quiet in
-reset.
+stability of both barrier handshakes, that the barrier port is quiet in reset
+and that E and D leave reset at zero.
 
 ``formal/persist_order.sby`` proves the persist-order properties on the slot
 table and epoch unit together, at four slots, two port entries and 4-bit

@@ -359,7 +359,10 @@ Trackers are a queue of 32 entries in issue order. An entry holds ID, epoch,
 persistent, local, expired and the response, with done and first bits beside
 it. A new tracker goes in at the tail, and when one leaves, the entries above
 it move down by one in the same edge, so the position of an entry is its age
-and every free tracker can be used at once. Each search is a lowest-index
+and every free tracker can be used at once. The valid bits are therefore a
+thermometer, a new tracker goes to its first zero, and the entries that move
+are marked by a prefix OR over the leaving candidates, so that neither path
+needs a count or an index compare. Each search is a lowest-index
 search over 32 entries:
 
 - A downstream B goes to the lowest tracker of its ID that is outstanding
@@ -413,13 +416,13 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gave 13,990 cells without the three register-file
-macros on commit 3476da3, against the specification's budget of 12,000, with a
-worst setup slack of +23.1 ps at 575 MHz (ideal clock). The budget is missed
+``make synth-persist`` gave 13,957 cells without the three register-file
+macros on commit fb6a2ec, against the specification's budget of 12,000, with a
+worst setup slack of +10.7 ps at 575 MHz (ideal clock). The budget is missed
 by about 2,000 cells. With ``PERSIST_KEEP=1``, which keeps the units apart and
-so gives up some optimization across them, the same commit gave 14,438 cells:
-the slot table 5,010, the egress 4,477, the epoch unit 1,819, the registers
-1,798 and the ingress 1,303. The worst kept path, -44.8 ps, is in the egress.
+so gives up some optimization across them, the same commit gave 14,670 cells:
+the slot table 5,184, the egress 4,535, the epoch unit 1,825, the registers
+1,807 and the ingress 1,292, with a worst kept path of +9.4 ps in the egress.
 
 In the slot table 1,456 cells are the record flops and 512 flops hold the age
 and dependency matrices. The rest is the slot state, the eligibility and pick,

@@ -1005,8 +1005,12 @@ module tb_persist;
       // rst_n rose at this falling edge; present at once
       push_write(make_aw(FORM_LINE, 0));
       push_barrier(round == 1);
+      // STATUS first: its setup phase is in the first cycle, and E and D read 0
       fork
-        reg_read("ID", value);
+        begin
+          reg_read("STATUS", value);
+          reg_read("ID", value);
+        end
       join_none
       wait_idle();
       check_registers();

@@ -1002,11 +1002,15 @@ static void watchdog(void)
         m.watched_number = -1;
         return;
     }
+    /* The count is zero in the cycle after the write becomes the timed one.
+       At its issue the tracker was taken at least a cycle before the AW
+       handshake seen here, so the count is taken as zero in that cycle; at
+       the B of the write timed before it, in the next. */
     if (timed->issue_number != m.watched_number) {
         m.watched_number = timed->issue_number;
-        timed->oldest_since = m.cycle;
+        timed->oldest_since = timed->issue_cycle == m.cycle ? m.cycle : m.cycle + 1;
     }
-    if (m.timeout == 0 || m.cycle - timed->oldest_since < m.timeout) return;
+    if (m.timeout == 0 || m.cycle < timed->oldest_since + m.timeout) return;
     timed->expired = 1;
     m.status_timeout = 1;
     m.irq_status |= CPTP_IRQ_TIMEOUT;
@@ -1020,8 +1024,8 @@ static void watchdog(void)
         enter_hold(timed->epoch, m.cycle, WATCHDOG_SLACK);
     }
 
-    /* The next write is timed from this expiry: its count is zero in the
-       cycle after it, as a count that starts where the expiry is seen */
+    /* the next write is timed from this expiry, with its count zero in the
+       next cycle */
     timed = timed_write();
     if (timed != NULL) {
         m.watched_number = timed->issue_number;

@@ -79,7 +79,6 @@ module cpt_persist_egress
     logic [PAXI_ID_W-1:0] id;
     logic [PEPOCH_W-1:0]  epoch;
     logic                 persistent;
-    logic                 local_answer;
     logic                 expired;
     resp_e                resp;
   } tracker_t;
@@ -320,7 +319,6 @@ module cpt_persist_egress
     alloc_tracker.id = slots_egress_pick_write.aw.id;
     alloc_tracker.epoch = slots_egress_pick_write.epoch;
     alloc_tracker.persistent = slots_egress_pick_write.persistent;
-    alloc_tracker.local_answer = slots_egress_pick_local;
     alloc_tracker.expired = 1'b0;
     alloc_tracker.resp = slots_egress_pick_local ? RESP_SLVERR : RESP_OKAY;
     for (int t = 0; t < NUM_TRACKERS; t++) begin
@@ -334,8 +332,7 @@ module cpt_persist_egress
 
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      b_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer
-          && tracker_q[t].id == mem_b.id;
+      b_candidates[t] = valid[t] && !done_q[t] && tracker_q[t].id == mem_b.id;
     end
   end
 
@@ -498,8 +495,7 @@ module cpt_persist_egress
   // Watchdog over the oldest outstanding tracker
   always_comb begin
     for (int t = 0; t < NUM_TRACKERS; t++) begin
-      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].local_answer
-          && !tracker_q[t].expired;
+      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].expired;
     end
   end
 

@@ -148,6 +148,8 @@ static struct {
     /* liveness */
     int issue_wait, answer_wait, aw_wait, w_wait, barrier_wait;
     int irq_reported;
+    int epoch_touched; /* E, D, hold or the queue may have moved since reset */
+    uint64_t last_epoch_activity;
     uint64_t last_activity;
     uint64_t stat[CPTP_STAT_COUNT];
 
@@ -357,6 +359,12 @@ static int slots_upper(void)
 }
 
 static void activity(void) { m.last_activity = m.cycle; }
+
+static void epoch_activity(void)
+{
+    m.epoch_touched = 1;
+    m.last_epoch_activity = m.cycle;
+}
 
 /* Per-cycle entry */
 
@@ -602,6 +610,7 @@ int cptp_model_mem_b(int id, int resp)
         m.errors++;
         m.stat[CPTP_STAT_ERROR_BS]++;
     }
+    if (w->persistent) epoch_activity();
     if (w->persistent && !w->released) {
         m.owed[epoch_index(w->epoch)]--;
         if (resp >= CPTP_RESP_SLVERR) {
@@ -650,6 +659,7 @@ int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lo
         m.stat[CPTP_STAT_MALFORMED]++;
     }
     if (w->persistent) {
+        epoch_activity();
         m.persist_writes++;
         m.stat[CPTP_STAT_PERSISTENT]++;
         if (m.hold && m.cycle < m.hold_start + m.hold_slack && w->epoch <= m.failed_epoch) {
@@ -711,6 +721,7 @@ int cptp_model_barrier(int kind, int tag)
 {
     barrier_t *b;
     activity();
+    epoch_activity();
     for (int i = 0; i < m.queue_count; i++) {
         if (m.queue[i].consumer == CONSUMER_PORT && !m.queue[i].answered && m.queue[i].tag == tag) {
             fail("testbench reused barrier tag %d while it is owed an answer", tag);
@@ -840,6 +851,13 @@ int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t
         int dynamic = addr == REG_STATUS || addr == REG_IRQ_STATUS || addr == REG_ERROR_LOG ||
                       (addr >= REG_PERSIST_WRITES && addr <= REG_ERRORS);
         if (dynamic && !cptp_model_quiet()) mask = 0;
+
+        /* HOLD, E, D and OPEN_BARRIERS settle apart from the other traffic, so
+           they are compared once those alone have been still, from reset on */
+        if (addr == REG_STATUS && mask == 0 &&
+            (!m.epoch_touched || m.cycle - m.last_epoch_activity >= CPTP_QUIET_CYCLES)) {
+            mask = 0x000FFF01u;
+        }
         if ((rdata & mask) != (expect & mask)) {
             fail("APB read of %#x: %#010x, expected %#010x", addr, rdata, expect);
         }
@@ -887,6 +905,7 @@ static void apply_hold(void)
 {
     uint64_t failed = m.hold_pending_epoch;
     m.hold_pending = 0;
+    epoch_activity();
     if (m.hold && failed >= m.failed_epoch) return;
     if (!m.hold) {
         m.stat[CPTP_STAT_HOLDS]++;
@@ -960,6 +979,7 @@ static void advance_drained(void)
         }
         m.flag[epoch_index(passed_epoch)] = 0;
         m.d++;
+        epoch_activity();
     }
 
     /* deadlines run from the late pointer */
@@ -1048,6 +1068,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     /* commands, taken after the port barrier of this cycle */
     if (m.command_pending && m.cycle >= m.command_cycle) {
         uint32_t command = m.command_pending;
+        epoch_activity();
         m.command_pending = 0;
         if (command & 1) {
             m.resume = 1;

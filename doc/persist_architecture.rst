@@ -356,7 +356,7 @@ both run at one beat per cycle without a bubble. WLAST downstream is made from
 AWLEN. The last beat's handshake frees its slot.
 
 Trackers are a queue of 32 entries in issue order. An entry holds ID, epoch,
-persistent, local, expired and the response, with done and first bits beside
+persistent, expired and the response, with valid, done and first bits beside
 it. A new tracker goes in at the tail, and when one leaves, the entries above
 it move down by one in the same edge, so the position of an entry is its age
 and every free tracker can be used at once. The valid bits are therefore a
@@ -416,19 +416,20 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gave 13,957 cells without the three register-file
-macros on commit fb6a2ec, against the specification's budget of 12,000, with a
-worst setup slack of +10.7 ps at 575 MHz (ideal clock). The budget is missed
-by about 2,000 cells. With ``PERSIST_KEEP=1``, which keeps the units apart and
-so gives up some optimization across them, the same commit gave 14,670 cells:
-the slot table 5,184, the egress 4,535, the epoch unit 1,825, the registers
-1,807 and the ingress 1,292, with a worst kept path of +9.4 ps in the egress.
+``make synth-persist`` gave 13,810 cells without the three register-file
+macros on commit b92274c, against the specification's budget of 12,000, with a
+worst setup slack of +57.4 ps at 575 MHz (ideal clock). The budget is missed
+by about 1,800 cells. With ``PERSIST_KEEP=1``, which keeps the units apart and
+so gives up some optimization across them, the same commit gave 14,434 cells:
+the slot table 5,109, the egress 4,400, the epoch unit 1,807, the registers
+1,799 and the ingress 1,290. Its worst kept path, -19.1 ps, is inside the epoch
+unit, and the egress has +15.5 ps.
 
 In the slot table 1,456 cells are the record flops and 512 flops hold the age
 and dependency matrices. The rest is the slot state, the eligibility and pick,
 the same-ID compare at allocation and the 16-way select of the picked record
 for the egress.
 
-In the egress most of the area is the tracker queue (32 entries of 15 bits
+In the egress most of the area is the tracker queue (32 entries of 15 bits, valid included,
 with a three-way input each), its four 32-entry searches and the two-entry
 W output queue of 149 bits.

@@ -118,11 +118,62 @@ module cpt_persist_slots
   assign slots_ingress_free = ~slot_valid;
 
   // Write records, one gated bank per slot
-  pslot_write_t write_q[NUM_SLOTS];
+  // A write that is not malformed has AWLEN 0 to 3 and an INCR or WRAP burst,
+  // so we keep two bits of AWLEN and one of AWBURST. A malformed write is
+  // answered locally and its AW never leaves, so its other fields are unused.
+  typedef struct packed {
+    logic [PAXI_ID_W-1:0]   id;
+    logic [PAXI_ADDR_W-1:0] addr;
+    logic [BEAT_W-1:0]      len;
+    logic [2:0]             size;
+    logic                   wrap;
+    logic                   lock;
+    logic [3:0]             cache;
+    logic [2:0]             prot;
+    logic [3:0]             qos;
+    logic [PEPOCH_W-1:0]    epoch;
+    logic                   persistent;
+    logic                   malformed;
+  } slot_record_t;
+
+  function automatic pslot_write_t record_write(slot_record_t record);
+    pslot_write_t write;
+    write.aw.id      = record.id;
+    write.aw.addr    = record.addr;
+    write.aw.len     = PAXI_LEN_W'(record.len);
+    write.aw.size    = record.size;
+    write.aw.burst   = record.wrap ? BURST_WRAP : BURST_INCR;
+    write.aw.lock    = record.lock;
+    write.aw.cache   = record.cache;
+    write.aw.prot    = record.prot;
+    write.aw.qos     = record.qos;
+    write.epoch      = record.epoch;
+    write.persistent = record.persistent;
+    write.malformed  = record.malformed;
+    return write;
+  endfunction
+
+  slot_record_t alloc_record;
+  pslot_write_t write_q     [NUM_SLOTS];
+
+  always_comb begin
+    alloc_record.id         = ingress_slots_alloc_write.aw.id;
+    alloc_record.addr       = ingress_slots_alloc_write.aw.addr;
+    alloc_record.len        = ingress_slots_alloc_write.aw.len[BEAT_W-1:0];
+    alloc_record.size       = ingress_slots_alloc_write.aw.size;
+    alloc_record.wrap       = ingress_slots_alloc_write.aw.burst == BURST_WRAP;
+    alloc_record.lock       = ingress_slots_alloc_write.aw.lock;
+    alloc_record.cache      = ingress_slots_alloc_write.aw.cache;
+    alloc_record.prot       = ingress_slots_alloc_write.aw.prot;
+    alloc_record.qos        = ingress_slots_alloc_write.aw.qos;
+    alloc_record.epoch      = ingress_slots_alloc_write.epoch;
+    alloc_record.persistent = ingress_slots_alloc_write.persistent;
+    alloc_record.malformed  = ingress_slots_alloc_write.malformed;
+  end
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_record
     logic         record_clk;
-    pslot_write_t record_q;
+    slot_record_t record_q;
 
     cpt_clock_gate u_record_gate (
         .clk      (clk),
@@ -131,10 +182,10 @@ module cpt_persist_slots
     );
 
     always_ff @(posedge record_clk) begin
-      record_q <= ingress_slots_alloc_write;
+      record_q <= alloc_record;
     end
 
-    assign write_q[i] = record_q;
+    assign write_q[i] = record_write(record_q);
   end
 
   // Discard marks
@@ -171,12 +222,31 @@ module cpt_persist_slots
   end
 
   // Age and same-ID dependency matrices
-  // Row i of older_q holds the slots older than slot i. Row i of depend_q
-  // holds the older slots of the same ID not yet issued. A slot issued in the
-  // cycle of an allocation is left out, since its column clears on that edge.
-  logic [NUM_SLOTS-1:0] older_q [NUM_SLOTS];
+  // The age order keeps one bit per pair of slots, set when the lower slot is
+  // the older. Row i of older holds the slots older than slot i, and is only
+  // meaningful in the columns of slots in use. Row i of depend_q holds the
+  // older slots of the same ID not yet issued. A slot issued in the cycle of
+  // an allocation is left out, since its column clears on that edge.
+  localparam int unsigned AGE_PAIRS = NUM_SLOTS * (NUM_SLOTS - 1) / 2;
+
+  logic [AGE_PAIRS-1:0] age_q;
+  logic [NUM_SLOTS-1:0] older   [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] depend_q[NUM_SLOTS];
   logic [NUM_SLOTS-1:0] same_id;
+
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if (j < i) begin
+          older[i][j] = age_q[i*(i-1)/2+j];
+        end else if (j > i) begin
+          older[i][j] = !age_q[j*(j-1)/2+i];
+        end else begin
+          older[i][j] = 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int j = 0; j < NUM_SLOTS; j++) begin
@@ -187,18 +257,28 @@ module cpt_persist_slots
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      age_q <= '0;
+    end else begin
+      for (int i = 1; i < NUM_SLOTS; i++) begin
+        for (int j = 0; j < i; j++) begin
+          if (alloc_hit[i]) begin
+            age_q[i*(i-1)/2+j] <= slot_valid[j];
+          end else if (alloc_hit[j]) begin
+            age_q[i*(i-1)/2+j] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int i = 0; i < NUM_SLOTS; i++) begin
-        older_q[i]  <= '0;
         depend_q[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_SLOTS; i++) begin
         for (int j = 0; j < NUM_SLOTS; j++) begin
-          if (alloc_hit[i]) begin
-            older_q[i][j] <= slot_valid[j];
-          end else if (alloc_hit[j]) begin
-            older_q[i][j] <= 1'b0;
-          end
           if (alloc_hit[i]) begin
             depend_q[i][j] <= same_id[j];
           end else if (issued_hit[j]) begin
@@ -238,7 +318,7 @@ module cpt_persist_slots
   always_comb begin
     pick_slot = '0;
     for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      pick_onehot[i] = eligible[i] && !(|(eligible & older_q[i]));
+      pick_onehot[i] = eligible[i] && !(|(eligible & older[i]));
       if (pick_onehot[i]) begin
         pick_slot = SLOT_W'(i);
       end

@@ -16,6 +16,9 @@ module cpt_persist_slots_checker
     input logic                      ingress_slots_alloc_valid,
     input logic         [SLOT_W-1:0] ingress_slots_alloc_slot,
     input logic      [PAXI_ID_W-1:0] alloc_id,
+    input logic     [PAXI_LEN_W-1:0] alloc_len,
+    input burst_e                    alloc_burst,
+    input logic                      alloc_malformed,
     input logic                      ingress_slots_filled_valid,
     input logic         [SLOT_W-1:0] ingress_slots_filled_slot,
     input logic      [NUM_SLOTS-1:0] slots_ingress_free,
@@ -37,7 +40,7 @@ module cpt_persist_slots_checker
     input logic [NUM_SLOTS-1:0] slot_ready,
     input logic [NUM_SLOTS-1:0] eligible,
     input logic [NUM_SLOTS-1:0] pick_onehot,
-    input logic [NUM_SLOTS-1:0] older_q    [NUM_SLOTS]
+    input logic [NUM_SLOTS-1:0] older      [NUM_SLOTS]
 );
 
   localparam int unsigned SEQ_W = 32;
@@ -55,32 +58,16 @@ module cpt_persist_slots_checker
       pick_persist |-> (pick_epoch == epoch_slots_drained) &&
       !epoch_slots_discard[pick_epoch]);
 
-  // Age matrix: no slot is older than itself, and of two slots in use exactly
-  // one is the older
-  logic age_ok;
-
-  always_comb begin
-    age_ok = 1'b1;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      if (older_q[i][i]) begin
-        age_ok = 1'b0;
-      end
-      for (int j = 0; j < NUM_SLOTS; j++) begin
-        if ((i != j) && !slots_ingress_free[i] && !slots_ingress_free[j] &&
-            (older_q[i][j] == older_q[j][i])) begin
-          age_ok = 1'b0;
-        end
-      end
-    end
-  end
-
-  a_age_order :
-  assert property (@(posedge clk) disable iff (!rst_n) age_ok);
-
   // The age order is total, so exactly one eligible slot is the oldest
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(pick_onehot) && ((eligible == '0) || (pick_onehot != '0)));
+
+  // The record keeps two bits of AWLEN and one of AWBURST
+  a_alloc_short_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_slots_alloc_valid && !alloc_malformed |-> (alloc_len < PAXI_LEN_W'(BEATS_PER_LINE)) &&
+      ((alloc_burst == BURST_INCR) || (alloc_burst == BURST_WRAP)));
 
   // Slot life
   a_alloc_free :
@@ -145,6 +132,24 @@ module cpt_persist_slots_checker
     end
   end
 
+  // Age order of every two slots in use follows their allocation order
+  logic age_ok;
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      for (int j = 0; j < NUM_SLOTS; j++) begin
+        if ((i != j) && !slots_ingress_free[i] && !slots_ingress_free[j] &&
+            (older[i][j] != (slot_seq_q[j] < slot_seq_q[i]))) begin
+          age_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_age_order :
+  assert property (@(posedge clk) disable iff (!rst_n) age_ok);
+
   a_issue_id_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_slots_issued_valid |-> issue_in_order);
@@ -167,6 +172,9 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .ingress_slots_alloc_valid (ingress_slots_alloc_valid),
     .ingress_slots_alloc_slot  (ingress_slots_alloc_slot),
     .alloc_id                  (ingress_slots_alloc_write.aw.id),
+    .alloc_len                 (ingress_slots_alloc_write.aw.len),
+    .alloc_burst               (ingress_slots_alloc_write.aw.burst),
+    .alloc_malformed           (ingress_slots_alloc_write.malformed),
     .ingress_slots_filled_valid(ingress_slots_filled_valid),
     .ingress_slots_filled_slot (ingress_slots_filled_slot),
     .slots_ingress_free        (slots_ingress_free),
@@ -185,5 +193,5 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .slot_ready                (slot_ready),
     .eligible                  (eligible),
     .pick_onehot               (pick_onehot),
-    .older_q                   (older_q)
+    .older                     (older)
 );

@@ -53,6 +53,8 @@ module cpt_regs
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned ERROR_W = 5;
   localparam int unsigned LEN_W = 51;
+  localparam int unsigned SUM_LOW_W = 20;
+  localparam int unsigned SUM_HIGH_W = PN_W + 2 - SUM_LOW_W;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4354_0100;
 
   // Register offsets
@@ -126,6 +128,13 @@ module cpt_regs
   logic                           op_write;
   logic         [   LEN_W-13:0] length_pages;
   logic         [       PN_W+1:0] last_page_sum;
+  logic         [       PN_W+1:0] sum_plain;
+  logic         [       PN_W+1:0] sum_carry;
+  logic         [    SUM_LOW_W:0] sum_low;
+  logic         [    SUM_LOW_W:0] sum_low_q;
+  logic                           sum_low_load;
+  logic                           sum_low_clk;
+  logic         [ SUM_HIGH_W-1:0] sum_high;
   logic         [       PN_W-1:0] base_page;
   logic         [       PN_W-1:0] first_page;
   logic         [       PN_W-1:0] last_page;
@@ -310,30 +319,45 @@ module cpt_regs
   assign length_pages = {len_hi_q, len_lo_q[31:12]};
   assign base_page = {base_hi_q, base_lo_q};
 
-  // Last page of base + length - 1, summed in pages two bits wider than a
-  // page number, so a carry past the top of the address space saturates
-  assign last_page_sum = (PN_W + 2)'(base_page) + (PN_W + 2)'(length_pages) + '1 +
-      (PN_W + 2)'(!len_offset_zero_q);
+  // Last page of base + length - 1, in pages two bits wider than a page
+  // number, so a carry past the top of the address space saturates. Adding
+  // all ones is folded into a carry-save step. Synthesis builds ripple adders,
+  // and 40 bits of ripple do not fit in one cycle before the queue, so the low
+  // half is summed in the setup phase of every transfer and registered with
+  // its carry, and the high half is summed in the access phase. The staging
+  // registers cannot change between the two phases.
+  assign sum_plain = ~((PN_W + 2)'(base_page) ^ (PN_W + 2)'(length_pages));
+  assign sum_carry = {(PN_W + 1)'(base_page) | length_pages, 1'b0};
+  assign sum_low = {1'b0, sum_plain[SUM_LOW_W-1:0]} + {1'b0, sum_carry[SUM_LOW_W-1:0]} +
+      (SUM_LOW_W + 1)'(!len_offset_zero_q);
+  assign sum_low_load = psel && !penable;
+
+  cpt_clock_gate u_sum_low_gate (
+      .clk      (clk),
+      .enable   (sum_low_load),
+      .gated_clk(sum_low_clk)
+  );
+
+  always_ff @(posedge sum_low_clk or negedge rst_n) begin
+    if (!rst_n) sum_low_q <= '0;
+    else sum_low_q <= sum_low;
+  end
+
+  assign sum_high = sum_plain[PN_W+1:SUM_LOW_W] + sum_carry[PN_W+1:SUM_LOW_W] +
+      SUM_HIGH_W'(sum_low_q[SUM_LOW_W]);
+  assign last_page_sum = {sum_high, sum_low_q[SUM_LOW_W-1:0]};
 
   always_comb begin
-    first_page = base_page;
-    last_page  = base_page;
-    unique case (push_op)
-      OP_INV_RANGE, OP_INV_GPA: begin
-        if (push_op == OP_INV_RANGE) first_page = {2'b00, base_page[VPN_W-1:0]};
-        if (len_lo_zero_q && len_hi_zero_q) begin
-          last_page = first_page;
-        end else if (last_page_sum[PN_W+1:PN_W] != '0) begin
-          last_page = '1;
-        end else begin
-          last_page = last_page_sum[PN_W-1:0];
-        end
+    first_page = '0;
+    last_page  = '1;
+    if (push_op inside {OP_INV_RANGE, OP_INV_GPA}) begin
+      first_page = (push_op == OP_INV_RANGE) ? {2'b00, base_page[VPN_W-1:0]} : base_page;
+      if (len_lo_zero_q && len_hi_zero_q) begin
+        last_page = first_page;
+      end else if (last_page_sum[PN_W+1:PN_W] == '0) begin
+        last_page = last_page_sum[PN_W-1:0];
       end
-      default: begin
-        first_page = '0;
-        last_page  = '1;
-      end
-    endcase
+    end
   end
 
   assign regs_ring_push_valid = op_write;

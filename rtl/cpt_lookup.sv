@@ -80,16 +80,43 @@ module cpt_lookup
     slot_check_t     check;
   } slot_miss_t;
 
-  // Finished answer. ppn holds the GPA page on a guest-page fault, and the
-  // other fields of a fault are cleared only at the port.
+  // Leaf bits kept in a slot. A translation passes its check only with A set
+  // at each of its stages, U set at the G stage and one of R, W and X set, and
+  // a stage it does not have reports zero, so the port rebuilds A of both
+  // stages and U of the G stage from R, W and X.
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_s1_t;
+
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_g_t;
+
+  // Finished answer. On a guest-page fault ppn holds the GPA page with the
+  // implicit-access flag above it, and the other fields of a fault are
+  // cleared only at the port.
   typedef struct packed {
     result_e          result;
     logic [PPN_W-1:0] ppn;
     page_size_e       size;
-    pte_perm_t        perm_s1;
-    pte_perm_t        perm_g;
-    logic             implicit_access;
+    slot_perm_s1_t    perm_s1;
+    slot_perm_g_t     perm_g;
   } slot_resp_t;
+
+  // Registered part of the lookup key
+  typedef struct packed {
+    stage_e          stage;
+    logic [PN_W-1:0] page;
+  } key_reg_t;
 
   // A slot holds either its miss or its answer, never both
   localparam int unsigned PAYLOAD_W = $bits(slot_resp_t);
@@ -107,19 +134,50 @@ module cpt_lookup
     return request;
   endfunction
 
+  // The bits that the port rebuilds are dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_perm_s1_t slot_perm_s1(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, u: perm.u, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+
+  function automatic slot_perm_g_t slot_perm_g(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic l1_resp_t port_response(input logic [TAG_W-1:0] tag, input slot_resp_t answer);
     l1_resp_t response;
+    logic     leaf_s1;
+    logic     leaf_g;
+    leaf_s1 = answer.perm_s1.x | answer.perm_s1.w | answer.perm_s1.r;
+    leaf_g = answer.perm_g.x | answer.perm_g.w | answer.perm_g.r;
     response = '0;
     response.tag = tag;
     response.result = answer.result;
     if (answer.result == RESULT_GUEST_PAGE_FAULT) begin
       response.gpa_page = answer.ppn[PN_W-1:0];
-      response.implicit_access = answer.implicit_access;
+      response.implicit_access = answer.ppn[PN_W];
     end else if (answer.result == RESULT_OK) begin
       response.ppn = answer.ppn;
       response.size = answer.size;
-      response.perm_s1 = answer.perm_s1;
-      response.perm_g = answer.perm_g;
+      response.perm_s1 = '{
+          d: answer.perm_s1.d,
+          a: leaf_s1,
+          g: answer.perm_s1.g,
+          u: answer.perm_s1.u,
+          x: answer.perm_s1.x,
+          w: answer.perm_s1.w,
+          r: answer.perm_s1.r
+      };
+      response.perm_g = '{
+          d: answer.perm_g.d,
+          a: leaf_g,
+          g: answer.perm_g.g,
+          u: leaf_g,
+          x: answer.perm_g.x,
+          w: answer.perm_g.w,
+          r: answer.perm_g.r
+      };
     end
     return response;
   endfunction
@@ -207,7 +265,7 @@ module cpt_lookup
   logic [SLOT_W-1:0] slot_s0;
   l1_req_t request_s0;
   xlate_e xlate_s0;
-  lookup_key_t key_s0;
+  key_reg_t key_s0;
   logic early_s0;
   result_e early_result_s0;
   slot_check_t check_s0;
@@ -222,7 +280,7 @@ module cpt_lookup
   logic [SLOT_W-1:0] slot_s1_q;
   logic [PORT_W-1:0] port_s1_q;
   result_e early_result_s1_q;
-  lookup_key_t key_s1_q;
+  key_reg_t key_s1_q;
   xlate_e xlate_s1_q;
   slot_check_t check_s1_q;
   logic [ADDR_HIGH_W-1:0] addr_high_s1_q;
@@ -252,6 +310,7 @@ module cpt_lookup
   logic [NUM_SLOTS-1:0] walk_answer_slots_q;
   walk_result_t walk_answer_q;
   slot_resp_t walk_answer_ok;
+  result_e [NUM_SLOTS-1:0] slot_walk_result;
   slot_resp_t walk_answer_gpa;
 
   // Response registers
@@ -413,20 +472,16 @@ module cpt_lookup
     unique case (xlate_s0)
       XLATE_S: begin
         key_s0.stage = STAGE_S;
-        key_s0.asid = snapshot_q.satp.asid;
         early_s0 = !canonical_s0;
         early_result_s0 = RESULT_PAGE_FAULT;
       end
       XLATE_VS, XLATE_VSG: begin
         key_s0.stage = xlate_s0 == XLATE_VS ? STAGE_VS : STAGE_VSG;
-        key_s0.asid = snapshot_q.vsatp.asid;
-        key_s0.vmid = snapshot_q.hgatp.vmid;
         early_s0 = !canonical_s0;
         early_result_s0 = RESULT_PAGE_FAULT;
       end
       XLATE_G: begin
         key_s0.stage = STAGE_G;
-        key_s0.vmid = snapshot_q.hgatp.vmid;
         key_s0.page = request_s0.va_page[PN_W-1:0];
         early_s0 = |request_s0.va_page[VA_PAGE_W-1:PN_W];
         early_result_s0 = RESULT_GUEST_PAGE_FAULT;
@@ -458,9 +513,10 @@ module cpt_lookup
     end
   end
 
-  // The key drives the SRAM address and the flop-array compares, so it comes
-  // straight from flops. While the front end is held, the shootdown passes its
-  // span through the key page, so that the range TLB compares only the key.
+  // The key's page and stage drive the SRAM address and the flop-array
+  // compares, so they come straight from flops. While the front end is held,
+  // the shootdown passes its span through the key page, so that the range TLB
+  // compares only the key.
   always_ff @(posedge clk) begin
     slot_s1_q <= slot_s0;
     port_s1_q <= port_s0;
@@ -475,7 +531,23 @@ module cpt_lookup
   end
 
   assign lookup_tlb_valid_s1 = tlb_valid_s1_q;
-  assign lookup_tlb_key_s1   = key_s1_q;
+
+  // ASID and VMID go only into the page TLB's compare register. They are read
+  // from the snapshot, which cannot change while a request is in the pipeline.
+  always_comb begin
+    lookup_tlb_key_s1 = '0;
+    lookup_tlb_key_s1.stage = key_s1_q.stage;
+    lookup_tlb_key_s1.page = key_s1_q.page;
+    unique case (xlate_s1_q)
+      XLATE_S: lookup_tlb_key_s1.asid = snapshot_q.satp.asid;
+      XLATE_VS, XLATE_VSG: begin
+        lookup_tlb_key_s1.asid = snapshot_q.vsatp.asid;
+        lookup_tlb_key_s1.vmid = snapshot_q.hgatp.vmid;
+      end
+      XLATE_G: lookup_tlb_key_s1.vmid = snapshot_q.hgatp.vmid;
+      default: ;
+    endcase
+  end
 
   // Stage 2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -525,18 +597,22 @@ module cpt_lookup
   assign miss_s2 = tlb_valid_s2_q && (!hit_s2 || hit_result_s2 == RESULT_GUEST_PAGE_FAULT);
   assign answer_s2 = valid_s2_q && !miss_s2;
 
-  // A bare answer and a lookup-time guest-page fault both take the address
+  // A bare answer and a lookup-time guest-page fault both take the address.
+  // The fault's GPA page is the low part, and it is never implicit.
   always_comb begin
     answer_data_s2 = '0;
     if (tlb_valid_s2_q) begin
       answer_data_s2.result = hit_result_s2;
       answer_data_s2.ppn = hit_data_s2.ppn;
       answer_data_s2.size = hit_data_s2.size;
-      answer_data_s2.perm_s1 = hit_data_s2.perm_s1;
-      answer_data_s2.perm_g = hit_data_s2.perm_g;
+      answer_data_s2.perm_s1 = slot_perm_s1(hit_data_s2.perm_s1);
+      answer_data_s2.perm_g = slot_perm_g(hit_data_s2.perm_g);
     end else begin
       answer_data_s2.result = early_result_s2_q;
       answer_data_s2.ppn = addr_s2;
+      if (early_result_s2_q == RESULT_GUEST_PAGE_FAULT) begin
+        answer_data_s2.ppn[PN_W] = 1'b0;
+      end
     end
   end
 
@@ -631,18 +707,16 @@ module cpt_lookup
     walk_answer_ok = '0;
     walk_answer_ok.ppn = walk_answer_q.ppn;
     walk_answer_ok.size = walk_answer_q.size;
-    walk_answer_ok.perm_s1 = walk_answer_q.perm_s1;
-    walk_answer_ok.perm_g = walk_answer_q.perm_g;
-    walk_answer_ok.implicit_access = walk_answer_q.implicit_access;
+    walk_answer_ok.perm_s1 = slot_perm_s1(walk_answer_q.perm_s1);
+    walk_answer_ok.perm_g = slot_perm_g(walk_answer_q.perm_g);
     walk_answer_gpa = walk_answer_ok;
-    walk_answer_gpa.ppn = PPN_W'(walk_answer_q.gpa_page);
+    walk_answer_gpa.ppn = PPN_W'({walk_answer_q.implicit_access, walk_answer_q.gpa_page});
   end
 
   // Slot state
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       logic at_s2;
-      result_e result;
       at_s2 = valid_s2_q && slot_s2_q == SLOT_W'(i);
       slot_state_d[i] = slot_state_q[i];
       slot_write[i] = 1'b0;
@@ -689,7 +763,7 @@ module cpt_lookup
       endcase
 
       // Each walking slot checks the answer against its own request
-      result = check_result(
+      slot_walk_result[i] = check_result(
           slot_miss_q[i].xlate,
           walk_answer_q.fault_early,
           walk_answer_q.fault_late,
@@ -699,12 +773,12 @@ module cpt_lookup
       );
       if (slot_state_q[i] != SLOT_WALK) begin
         slot_payload_d[i] = payload_s2;
-      end else if (result == RESULT_GUEST_PAGE_FAULT) begin
+      end else if (slot_walk_result[i] == RESULT_GUEST_PAGE_FAULT) begin
         slot_payload_d[i] = slot_payload_t'(walk_answer_gpa);
-        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = result;
+        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = slot_walk_result[i];
       end else begin
         slot_payload_d[i] = slot_payload_t'(walk_answer_ok);
-        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = result;
+        slot_payload_d[i][PAYLOAD_W-1-:$bits(result_e)] = slot_walk_result[i];
       end
     end
   end

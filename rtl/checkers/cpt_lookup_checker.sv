@@ -44,7 +44,17 @@ module cpt_lookup_checker
     input logic [NUM_SLOTS-1:0] slot_port_q,
     input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q,
     input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
-    input logic                 sd_lookup_key_load
+    input logic                 sd_lookup_key_load,
+
+    // Only the leaf bits of the hit and of the walk answer are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                         tlb_valid_s2_q,
+    input result_e                      hit_result_s2,
+    input hit_t                         hit_data_s2,
+    input logic         [NUM_SLOTS-1:0] slot_answered,
+    input result_e      [NUM_SLOTS-1:0] slot_walk_result,
+    input walk_result_t                 walk_answer_q
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Failed assertions, read by the unit testbench before it declares a pass
@@ -282,6 +292,33 @@ module cpt_lookup_checker
       walker_lookup_ans_slots
   ))
   else note_failure("a_walk_answer_taken");
+
+  // A translation that passes its check has A set at its stages, U set at the
+  // G stage and R, W or X set, and zero leaf bits at a stage it does not have.
+  // The slots keep neither A nor the G stage's U, and the port rebuilds them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic leaf_bits_rebuilt(input pte_perm_t perm_s1, input pte_perm_t perm_g);
+    logic leaf_s1;
+    logic leaf_g;
+    leaf_s1 = perm_s1.x | perm_s1.w | perm_s1.r;
+    leaf_g  = perm_g.x | perm_g.w | perm_g.r;
+    return perm_s1.a == leaf_s1 && perm_g.a == leaf_g && perm_g.u == leaf_g;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  a_hit_leaf_rebuilt :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      tlb_valid_s2_q && hit_result_s2 == RESULT_OK |->
+      leaf_bits_rebuilt(hit_data_s2.perm_s1, hit_data_s2.perm_g))
+  else note_failure("a_hit_leaf_rebuilt");
+
+  for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_walk_leaf
+    a_walk_leaf_rebuilt :
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+        slot_answered[i] && slot_walk_result[i] == RESULT_OK |->
+        leaf_bits_rebuilt(walk_answer_q.perm_s1, walk_answer_q.perm_g))
+    else note_failure("a_walk_leaf_rebuilt");
+  end
 
   // Snapshot
   a_snapshot_quiet :

@@ -350,17 +350,19 @@ module tb_lookup;
     page_hit = hash[5:3] < 3'd4;
     range_data.ppn = hash[63:20];
     range_data.size = page_size_e'(data_hash[1:0]);
-    range_data.perm_s1 = hash_perm(data_hash[20:8]);
+    // As in the TLBs, a stage that the entry does not have has zero leaf bits
+    range_data.perm_s1 = key.stage == STAGE_G ? '0 : hash_perm(data_hash[20:8]);
     range_data.perm_g = key.stage inside {STAGE_G, STAGE_VSG} ? hash_perm(data_hash[40:28]) : '0;
     page_data.ppn = data_hash[63:20];
     page_data.size = page_size_e'(data_hash[3:2]);
-    page_data.perm_s1 = hash_perm(hash[30:18]);
+    page_data.perm_s1 = key.stage == STAGE_G ? '0 : hash_perm(hash[30:18]);
     page_data.perm_g = key.stage inside {STAGE_G, STAGE_VSG} ? hash_perm(hash[50:38]) : '0;
     if (tlb_mode == TLB_ALL_HIT) begin
       range_hit = 0;
       page_hit = 1;
-      page_data.perm_s1 = '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1};
-      page_data.perm_g = '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1};
+      page_data.perm_s1 = key.stage == STAGE_G ? '0 : '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1};
+      page_data.perm_g = key.stage inside {STAGE_G, STAGE_VSG} ?
+          '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1} : '0;
     end else if (tlb_mode == TLB_ALL_MISS) begin
       range_hit = 0;
       page_hit  = 0;

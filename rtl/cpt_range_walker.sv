@@ -159,14 +159,6 @@ module cpt_range_walker
   span_t result_span_q;
   span_t result_span_d;
   attr_t result_attr_q;
-  attr_t result_attr_d;
-  logic [ADD_LOW_W-1:0] result_offset_low_q;
-  logic [ADD_HIGH_W-1:0] result_offset_high_q;
-  pte_perm_t result_perm_q;
-  logic result_offset_low_load;
-  logic result_offset_high_load;
-  logic result_offset_low_clk;
-  logic result_offset_high_clk;
   logic result_span_load;
   logic result_attr_load;
   logic result_span_clk;
@@ -181,6 +173,14 @@ module cpt_range_walker
   logic [BOUND_LOW_W-1:0] grange_limit_low_q;
   logic [GRANGE_HIGH_W-1:0] grange_limit_high_q;
   attr_t grange_attr_q;
+  attr_t grange_attr_d;
+  logic [ADD_LOW_W-1:0] grange_offset_low_q;
+  logic [ADD_HIGH_W-1:0] grange_offset_high_q;
+  pte_perm_t grange_perm_q;
+  logic grange_offset_low_load;
+  logic grange_offset_high_load;
+  logic grange_offset_low_clk;
+  logic grange_offset_high_clk;
   logic grange_base_low_load;
   logic grange_base_high_load;
   logic grange_limit_low_load;
@@ -704,50 +704,13 @@ module cpt_range_walker
     result_span_q <= result_span_d;
   end
 
-  // The fill offset o1 + o2 of a VS+G search replaces the VS offset, low half
-  // in BOUNDS_HIGH and high half in OFFSET_HIGH. Each half is read by the
-  // bound adds no later than the cycle that overwrites it.
-  always_comb begin
-    result_offset_low_load = result_attr_load || add_step_q.bounds_high;
-    result_offset_high_load = result_attr_load || add_step_q.offset_high;
-    result_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
-    if (add_step_q.bounds_high) begin
-      result_attr_d.offset[ADD_LOW_W-1:0] = offset_low[ADD_LOW_W-1:0];
-    end
-    if (add_step_q.offset_high) begin
-      result_attr_d.offset[PPN_W-1:ADD_LOW_W] = offset_high;
-    end
-  end
-
-  cpt_clock_gate u_result_offset_low_gate (
-      .clk      (clk),
-      .enable   (result_offset_low_load),
-      .gated_clk(result_offset_low_clk)
-  );
-
-  cpt_clock_gate u_result_offset_high_gate (
-      .clk      (clk),
-      .enable   (result_offset_high_load),
-      .gated_clk(result_offset_high_clk)
-  );
-
   always_ff @(posedge result_attr_clk) begin
-    result_perm_q <= result_attr_d.perm;
+    result_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
   end
-
-  always_ff @(posedge result_offset_low_clk) begin
-    result_offset_low_q <= result_attr_d.offset[ADD_LOW_W-1:0];
-  end
-
-  always_ff @(posedge result_offset_high_clk) begin
-    result_offset_high_q <= result_attr_d.offset[PPN_W-1:ADD_LOW_W];
-  end
-
-  assign result_attr_q = {result_offset_high_q, result_offset_low_q, result_perm_q};
 
   // G range: the last one found, reused while it covers the VS nodes. The
-  // bound adds move its bounds into GVA space from BOUNDS_LOW on, so it is
-  // dropped in BOUNDS_HIGH.
+  // fill offset overwrites its offset from BOUNDS_HIGH on, so it is dropped
+  // there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grange_valid_q <= 1'b0;
@@ -807,7 +770,27 @@ module cpt_range_walker
     end
   end
 
-  assign grange_attr_load = beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN;
+  // The fill offset o1 + o2 of a VS+G search replaces the final G offset, low
+  // half in BOUNDS_HIGH and high half in OFFSET_HIGH. The fill takes its offset
+  // through a select, which keeps both offset registers off the fan-out of the
+  // range TLB's 32 entries.
+  always_comb begin
+    grange_attr_load = 1'b0;
+    grange_offset_low_load = 1'b0;
+    grange_offset_high_load = 1'b0;
+    grange_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+    if (beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN) begin
+      grange_attr_load = 1'b1;
+      grange_offset_low_load = 1'b1;
+      grange_offset_high_load = 1'b1;
+    end else if (add_step_q.bounds_high) begin
+      grange_offset_low_load = 1'b1;
+      grange_attr_d.offset[ADD_LOW_W-1:0] = offset_low[ADD_LOW_W-1:0];
+    end else if (add_step_q.offset_high) begin
+      grange_offset_high_load = 1'b1;
+      grange_attr_d.offset[PPN_W-1:ADD_LOW_W] = offset_high;
+    end
+  end
 
   cpt_clock_gate u_grange_base_low_gate (
       .clk      (clk),
@@ -839,6 +822,18 @@ module cpt_range_walker
       .gated_clk(grange_attr_clk)
   );
 
+  cpt_clock_gate u_grange_offset_low_gate (
+      .clk      (clk),
+      .enable   (grange_offset_low_load),
+      .gated_clk(grange_offset_low_clk)
+  );
+
+  cpt_clock_gate u_grange_offset_high_gate (
+      .clk      (clk),
+      .enable   (grange_offset_high_load),
+      .gated_clk(grange_offset_high_clk)
+  );
+
   always_ff @(posedge grange_base_low_clk) begin
     grange_base_low_q <= grange_base_d[BOUND_LOW_W-1:0];
   end
@@ -859,8 +854,18 @@ module cpt_range_walker
   assign grange_limit_q = {grange_limit_high_q, grange_limit_low_q};
 
   always_ff @(posedge grange_attr_clk) begin
-    grange_attr_q <= {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
+    grange_perm_q <= grange_attr_d.perm;
   end
+
+  always_ff @(posedge grange_offset_low_clk) begin
+    grange_offset_low_q <= grange_attr_d.offset[ADD_LOW_W-1:0];
+  end
+
+  always_ff @(posedge grange_offset_high_clk) begin
+    grange_offset_high_q <= grange_attr_d.offset[PPN_W-1:ADD_LOW_W];
+  end
+
+  assign grange_attr_q = {grange_offset_high_q, grange_offset_low_q, grange_perm_q};
 
   // Intersection with the VS descriptor
   always_comb begin
@@ -897,7 +902,7 @@ module cpt_range_walker
     rwalk_rtlb_fill.ctx = ctx_cur_idx[fill_virtual];
     rwalk_rtlb_fill.base = result_span_q.base[VPN_W-1:0];
     rwalk_rtlb_fill.limit = result_span_q.limit[VPN_W-1:0];
-    rwalk_rtlb_fill.offset = result_attr_q.offset;
+    rwalk_rtlb_fill.offset = stage_q == STAGE_VSG ? grange_attr_q.offset : result_attr_q.offset;
     rwalk_rtlb_fill.perm_s1 = stage_q == STAGE_G ? '0 : result_attr_q.perm;
     case (stage_q)
       STAGE_G:   rwalk_rtlb_fill.perm_g = result_attr_q.perm;

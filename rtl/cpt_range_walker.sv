@@ -8,6 +8,8 @@
 // G range (found by a nested G search when the last one does not cover it),
 // and the VS descriptor is finally intersected with the G range of its GPA.
 // After a burst each cycle does one bound compare or half of one wide add.
+// The node decode (cpt_range_node_decode) and the G range with its bound and
+// offset adds (cpt_range_grange) are modules of their own.
 
 module cpt_range_walker
   import cpt_pkg::*;
@@ -41,10 +43,7 @@ module cpt_range_walker
 );
 
   localparam int unsigned NODE_ADDR_W = PA_W - 6;
-  localparam int unsigned BEAT_W = 3;
   localparam int unsigned DEPTH_W = 3;
-  // The GVA to GPA shift of a VS+G search lies between -2^36 and 2^38
-  localparam int unsigned SHIFT_W = PN_W + 2;
 
   // Wide adds take two cycles, the low half first, so that no ripple carry
   // runs through more than about 22 bits in one cycle
@@ -52,9 +51,6 @@ module cpt_range_walker
   localparam int unsigned ADD_HIGH_W = PPN_W - ADD_LOW_W;
   localparam int unsigned NODE_LOW_W = 6 + ADD_LOW_W;
   localparam int unsigned NODE_HIGH_W = NODE_ADDR_W - NODE_LOW_W;
-  localparam int unsigned BOUND_LOW_W = SHIFT_W / 2;
-  localparam int unsigned BOUND_HIGH_W = SHIFT_W - BOUND_LOW_W;
-  localparam int unsigned GRANGE_HIGH_W = PN_W - BOUND_LOW_W;
 
   localparam logic [DEPTH_W-1:0] DEPTH_LAST = DEPTH_W'(RANGE_DEPTH_MAX - 1);
 
@@ -123,13 +119,8 @@ module cpt_range_walker
   logic start_clk;
   logic [PN_W-1:0] page_q;
 
-  logic [BEAT_W-1:0] beat_q;
   logic header_leaf_q;
-  logic [1:0] header_count_q;
-  logic [1:0] child_q;
-  logic base_below_q;
   logic found_q;
-  logic take_attr_q;
   logic malformed_q;
   logic axi_error_q;
   logic [DEPTH_W-1:0] depth_main_q;
@@ -153,8 +144,6 @@ module cpt_range_walker
   logic vs_node_low_clk;
   logic vs_node_high_clk;
   logic [PN_W-1:0] prev_q;
-  logic prev_load;
-  logic prev_clk;
 
   span_t result_span_q;
   span_t result_span_d;
@@ -164,56 +153,24 @@ module cpt_range_walker
   logic result_span_clk;
   logic result_attr_clk;
   logic grange_valid_q;
-  logic [PN_W-1:0] grange_base_q;
-  logic [PN_W-1:0] grange_limit_q;
-  logic [PN_W-1:0] grange_base_d;
-  logic [PN_W-1:0] grange_limit_d;
-  logic [BOUND_LOW_W-1:0] grange_base_low_q;
-  logic [GRANGE_HIGH_W-1:0] grange_base_high_q;
-  logic [BOUND_LOW_W-1:0] grange_limit_low_q;
-  logic [GRANGE_HIGH_W-1:0] grange_limit_high_q;
+  logic grange_range_load;
+  logic grange_attr_take;
+  logic [PPN_W-1:0] grange_offset;
+  pte_perm_t grange_perm;
+  logic vs_node_in_range;
   attr_t grange_attr_q;
-  attr_t grange_attr_d;
-  logic [ADD_LOW_W-1:0] grange_offset_low_q;
-  logic [ADD_HIGH_W-1:0] grange_offset_high_q;
-  pte_perm_t grange_perm_q;
-  logic grange_offset_low_load;
-  logic grange_offset_high_load;
-  logic grange_offset_low_clk;
-  logic grange_offset_high_clk;
-  logic grange_base_low_load;
-  logic grange_base_high_load;
-  logic grange_limit_low_load;
-  logic grange_limit_high_load;
-  logic grange_attr_load;
-  logic grange_base_low_clk;
-  logic grange_base_high_clk;
-  logic grange_limit_low_clk;
-  logic grange_limit_high_clk;
-  logic grange_attr_clk;
 
   logic [2:0] error_q;
   logic [2:0] error_d;
 
-  // Beat decode
+  // Node beats
   logic beat_take;
+  logic burst_start;
   logic [PN_W-1:0] word_page;
   logic [PN_W-1:0] key;
-  logic word_below_key;
-  logic word_equals_key;
-  logic word_above_prev;
-  logic word_below_prev;
-  logic header_beat;
-  logic key_beat;
-  logic child_beat;
-  logic base_beat;
-  logic limit_beat;
-  logic attr_beat;
-  logic word_used;
-  logic word_malformed;
-  logic header_bad_count;
   logic descriptor_hit;
   logic child_capture;
+  logic attr_take;
   logic capture_into_vs;
   logic descend;
   logic leaf_found;
@@ -228,21 +185,12 @@ module cpt_range_walker
   logic cover_denied_q;
   logic carry_gpa_q;
   logic carry_xlate_q;
-  logic carry_offset_q;
-  logic carry_base_q;
-  logic carry_limit_q;
   add_step_t add_step_q;
   add_step_t add_step_d;
   logic [ADD_LOW_W:0] gpa_low;
   logic [ADD_HIGH_W-1:0] gpa_high;
   logic [ADD_LOW_W:0] xlate_low;
   logic [ADD_HIGH_W-1:0] xlate_high;
-  logic [ADD_LOW_W:0] offset_low;
-  logic [ADD_HIGH_W-1:0] offset_high;
-  logic [BOUND_LOW_W:0] base_low;
-  logic [BOUND_HIGH_W-1:0] base_high;
-  logic [BOUND_LOW_W:0] limit_low;
-  logic [BOUND_HIGH_W-1:0] limit_high;
   logic [VPN_W-1:0] clip_base;
   logic [VPN_W-1:0] clip_limit;
   logic g_search_start;
@@ -287,112 +235,30 @@ module cpt_range_walker
     end
   end
 
-  // Beat decode. Beat 0 is the header. An internal node has keys in beats 1
-  // to 3 and children in 4 to 7, a leaf has descriptors in beats 1 to 3 and
-  // 4 to 6 as base, limit and attributes.
+  // Node beats
   assign beat_take = state_q == RWALK_BURST && axi_rwalk_beat_valid;
   assign word_page = axi_rwalk_beat_data[PN_W-1:0];
   assign key = descent_q == DESCENT_MAIN ? page_q : vs_node_page[PN_W-1:0];
-  assign word_below_key = word_page < key;
-  assign word_equals_key = word_page == key;
-  assign word_above_prev = word_page > prev_q;
-  assign word_below_prev = word_page < prev_q;
-
-  assign header_beat = beat_q == '0;
-  assign key_beat = !header_leaf_q && beat_q inside {3'd1, 3'd2, 3'd3};
-  assign child_beat = !header_leaf_q && beat_q[2];
-  assign base_beat = header_leaf_q && beat_q inside {3'd1, 3'd4};
-  assign limit_beat = header_leaf_q && beat_q inside {3'd2, 3'd5};
-  assign attr_beat = header_leaf_q && beat_q inside {3'd3, 3'd6};
-
-  // Descriptor 1 of a leaf is used with a count of two, key k and child k of
-  // an internal node with a count of k or more
-  assign word_used = header_leaf_q ? !beat_q[2] || header_count_q == 2'd2 :
-      beat_q[1:0] <= header_count_q;
-
-  assign header_bad_count = axi_rwalk_beat_data[1] ?
-      axi_rwalk_beat_data[3:2] inside {2'd0, 2'd3} : axi_rwalk_beat_data[3:2] == 2'd0;
-
-  always_comb begin
-    word_malformed = 1'b0;
-    if (header_beat) begin
-      word_malformed = !axi_rwalk_beat_data[0] || axi_rwalk_beat_data[63:4] != '0 ||
-          header_bad_count;
-    end else if (word_used) begin
-      if (key_beat) begin
-        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0 || (beat_q != 3'd1 && !word_above_prev);
-      end else if (child_beat) begin
-        word_malformed = axi_rwalk_beat_data[63:PA_W] != '0 || axi_rwalk_beat_data[5:0] != '0;
-      end else if (base_beat) begin
-        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0;
-      end else if (limit_beat) begin
-        word_malformed = axi_rwalk_beat_data[63:PN_W] != '0 || word_below_prev;
-      end else if (attr_beat) begin
-        word_malformed = axi_rwalk_beat_data[63] || axi_rwalk_beat_data[55:PPN_W] != '0;
-      end
-    end
-  end
-
-  assign descriptor_hit = beat_take && limit_beat && word_used && base_below_q &&
-      !word_below_key && !found_q;
-  assign child_capture = beat_take && child_beat && beat_q[1:0] == child_q;
+  assign burst_start = rwalk_axi_req_valid && axi_rwalk_req_ready;
   assign capture_into_vs = descent_q == DESCENT_MAIN && stage_q == STAGE_VSG;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-      header_leaf_q <= 1'b0;
-      header_count_q <= '0;
-      child_q <= '0;
-      base_below_q <= 1'b0;
-      found_q <= 1'b0;
-      take_attr_q <= 1'b0;
-      malformed_q <= 1'b0;
-      axi_error_q <= 1'b0;
-    end else if (rwalk_axi_req_valid && axi_rwalk_req_ready) begin
-      beat_q <= '0;
-      header_leaf_q <= 1'b0;
-      header_count_q <= '0;
-      child_q <= '0;
-      base_below_q <= 1'b0;
-      found_q <= 1'b0;
-      take_attr_q <= 1'b0;
-      malformed_q <= 1'b0;
-      axi_error_q <= 1'b0;
-    end else if (beat_take) begin
-      beat_q <= beat_q + 1'b1;
-      malformed_q <= malformed_q || word_malformed;
-      axi_error_q <= axi_error_q || axi_rwalk_beat_err;
-      if (header_beat) begin
-        header_leaf_q  <= axi_rwalk_beat_data[1];
-        header_count_q <= axi_rwalk_beat_data[3:2];
-      end
-      if (key_beat && word_used && (word_below_key || word_equals_key)) begin
-        child_q <= child_q + 1'b1;
-      end
-      if (base_beat) begin
-        base_below_q <= word_below_key || word_equals_key;
-      end
-      if (limit_beat) begin
-        take_attr_q <= descriptor_hit;
-      end
-      if (descriptor_hit) begin
-        found_q <= 1'b1;
-      end
-    end
-  end
-
-  assign prev_load = beat_take && (key_beat || base_beat);
-
-  cpt_clock_gate u_prev_gate (
-      .clk      (clk),
-      .enable   (prev_load),
-      .gated_clk(prev_clk)
+  cpt_range_node_decode u_decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .burst_start   (burst_start),
+      .beat_take     (beat_take),
+      .beat_data     (axi_rwalk_beat_data),
+      .beat_err      (axi_rwalk_beat_err),
+      .key           (key),
+      .header_leaf_q (header_leaf_q),
+      .found_q       (found_q),
+      .malformed_q   (malformed_q),
+      .axi_error_q   (axi_error_q),
+      .child_capture (child_capture),
+      .descriptor_hit(descriptor_hit),
+      .attr_take     (attr_take),
+      .prev_q        (prev_q)
   );
-
-  always_ff @(posedge prev_clk) begin
-    prev_q <= word_page;
-  end
 
   // Node outcome, acted on in the cycle after the last beat. An AXI error
   // outranks a malformed word, because the data of an error beat is not
@@ -417,8 +283,7 @@ module cpt_range_walker
   // G-stage access, so the range must give R, A and U (MXR does not apply).
   assign vs_node_page = vs_node_q[NODE_ADDR_W-1:6];
   assign vs_node_above_space = vs_node_page[PPN_W-1:PN_W] != '0;
-  assign vs_node_covered = grange_valid_q && !vs_node_above_space &&
-      grange_base_q <= vs_node_page[PN_W-1:0] && vs_node_page[PN_W-1:0] <= grange_limit_q;
+  assign vs_node_covered = grange_valid_q && !vs_node_above_space && vs_node_in_range;
   assign vs_node_denied = !grange_attr_q.perm.r || !grange_attr_q.perm.a || !grange_attr_q.perm.u;
 
   // The compare is registered in COVER, and XLATE only adds
@@ -440,20 +305,12 @@ module cpt_range_walker
       {1'b0, grange_attr_q.offset[ADD_LOW_W-1:0]};
   assign xlate_high = vs_node_page[PPN_W-1:ADD_LOW_W] + grange_attr_q.offset[PPN_W-1:ADD_LOW_W] +
       ADD_HIGH_W'(carry_xlate_q);
-  assign offset_low = {1'b0, result_attr_q.offset[ADD_LOW_W-1:0]} +
-      {1'b0, grange_attr_q.offset[ADD_LOW_W-1:0]};
-  assign offset_high = result_attr_q.offset[PPN_W-1:ADD_LOW_W] +
-      grange_attr_q.offset[PPN_W-1:ADD_LOW_W] + ADD_HIGH_W'(carry_offset_q);
 
-  // Each low half's carry is taken every cycle. The operands of an add hold
-  // through its high half, except the G offset that the fill offset replaces,
-  // and its carry is read in the very next cycle.
+  // Each low half's carry is taken every cycle, and the operands of an add
+  // hold through its high half
   always_ff @(posedge clk) begin
     carry_gpa_q <= gpa_low[ADD_LOW_W];
     carry_xlate_q <= xlate_low[ADD_LOW_W];
-    carry_offset_q <= offset_low[ADD_LOW_W];
-    carry_base_q <= base_low[BOUND_LOW_W];
-    carry_limit_q <= limit_low[BOUND_LOW_W];
   end
 
   // Control
@@ -686,7 +543,7 @@ module cpt_range_walker
     end
   end
 
-  assign result_attr_load = beat_take && attr_beat && take_attr_q && descent_q == DESCENT_MAIN;
+  assign result_attr_load = attr_take && descent_q == DESCENT_MAIN;
 
   cpt_clock_gate u_result_span_gate (
       .clk      (clk),
@@ -721,163 +578,32 @@ module cpt_range_walker
     end
   end
 
-  // Bounds of the G range in GVA space, low halves in BOUNDS_LOW and high
-  // halves in BOUNDS_HIGH. The page is below 2^36 and its GPA below 2^38, so
-  // the shift (GPA - page) is the low 40 bits of the VS offset taken as signed.
-  // The lower bound is at most the page and the upper bound at least the
-  // page, so a sign and a 36-bit overflow flag are all we keep beyond the low
-  // bits.
-  assign base_low = {1'b0, grange_base_q[BOUND_LOW_W-1:0]} +
-      {1'b0, ~result_attr_q.offset[BOUND_LOW_W-1:0]} + (BOUND_LOW_W + 1)'(1);
-  assign base_high = BOUND_HIGH_W'(grange_base_q[PN_W-1:BOUND_LOW_W]) +
-      ~result_attr_q.offset[SHIFT_W-1:BOUND_LOW_W] + BOUND_HIGH_W'(carry_base_q);
-  assign limit_low = {1'b0, grange_limit_q[BOUND_LOW_W-1:0]} +
-      {1'b0, ~result_attr_q.offset[BOUND_LOW_W-1:0]} + (BOUND_LOW_W + 1)'(1);
-  assign limit_high = BOUND_HIGH_W'(grange_limit_q[PN_W-1:BOUND_LOW_W]) +
-      ~result_attr_q.offset[SHIFT_W-1:BOUND_LOW_W] + BOUND_HIGH_W'(carry_limit_q);
+  // G range registers, its bound adds and the fill offset add
+  assign grange_range_load = descriptor_hit && descent_q != DESCENT_MAIN;
+  assign grange_attr_take = attr_take && descent_q != DESCENT_MAIN;
 
-  // The add steps pick the data and the descriptor hit only enables, so the
-  // beat compare stays off the data select
-  always_comb begin
-    grange_base_low_load = (descriptor_hit && descent_q != DESCENT_MAIN) || add_step_q.bounds;
-    grange_base_high_load = (descriptor_hit && descent_q != DESCENT_MAIN) ||
-        add_step_q.bounds_high;
-    grange_base_d = prev_q;
-    if (add_step_q.bounds) begin
-      grange_base_d[BOUND_LOW_W-1:0] = base_low[BOUND_LOW_W-1:0];
-    end
-    if (add_step_q.bounds_high) begin
-      grange_base_d[PN_W-1:BOUND_LOW_W] = {
-        1'b0, base_high[BOUND_HIGH_W-1], base_high[VPN_W-BOUND_LOW_W-1:0]
-      };
-    end
-  end
-
-  always_comb begin
-    grange_limit_low_load = (descriptor_hit && descent_q != DESCENT_MAIN) || add_step_q.bounds;
-    grange_limit_high_load = (descriptor_hit && descent_q != DESCENT_MAIN) ||
-        add_step_q.bounds_high;
-    grange_limit_d = word_page;
-    if (add_step_q.bounds) begin
-      grange_limit_d[BOUND_LOW_W-1:0] = limit_low[BOUND_LOW_W-1:0];
-    end
-    if (add_step_q.bounds_high) begin
-      grange_limit_d[PN_W-1:BOUND_LOW_W] = {
-        1'b0,
-        limit_high[BOUND_HIGH_W-1:VPN_W-BOUND_LOW_W] != '0,
-        limit_high[VPN_W-BOUND_LOW_W-1:0]
-      };
-    end
-  end
-
-  // The fill offset o1 + o2 of a VS+G search replaces the final G offset, low
-  // half in BOUNDS_HIGH and high half in OFFSET_HIGH. The fill takes its offset
-  // through a select, which keeps both offset registers off the fan-out of the
-  // range TLB's 32 entries.
-  always_comb begin
-    grange_attr_load = 1'b0;
-    grange_offset_low_load = 1'b0;
-    grange_offset_high_load = 1'b0;
-    grange_attr_d = {axi_rwalk_beat_data[PPN_W-1:0], axi_rwalk_beat_data[62:56]};
-    if (beat_take && attr_beat && take_attr_q && descent_q != DESCENT_MAIN) begin
-      grange_attr_load = 1'b1;
-      grange_offset_low_load = 1'b1;
-      grange_offset_high_load = 1'b1;
-    end else if (add_step_q.bounds_high) begin
-      grange_offset_low_load = 1'b1;
-      grange_attr_d.offset[ADD_LOW_W-1:0] = offset_low[ADD_LOW_W-1:0];
-    end else if (add_step_q.offset_high) begin
-      grange_offset_high_load = 1'b1;
-      grange_attr_d.offset[PPN_W-1:ADD_LOW_W] = offset_high;
-    end
-  end
-
-  cpt_clock_gate u_grange_base_low_gate (
-      .clk      (clk),
-      .enable   (grange_base_low_load),
-      .gated_clk(grange_base_low_clk)
+  cpt_range_grange u_grange (
+      .clk             (clk),
+      .range_load      (grange_range_load),
+      .attr_load       (grange_attr_take),
+      .bounds_step     (add_step_q.bounds),
+      .bounds_high_step(add_step_q.bounds_high),
+      .offset_high_step(add_step_q.offset_high),
+      .base_page       (prev_q),
+      .limit_page      (word_page),
+      .beat_data       (axi_rwalk_beat_data),
+      .vs_offset       (result_attr_q.offset),
+      .vs_node_page    (vs_node_page[PN_W-1:0]),
+      .vs_span_base    (result_span_q.base[VPN_W-1:0]),
+      .vs_span_limit   (result_span_q.limit[VPN_W-1:0]),
+      .grange_offset   (grange_offset),
+      .grange_perm     (grange_perm),
+      .vs_node_in_range(vs_node_in_range),
+      .clip_base       (clip_base),
+      .clip_limit      (clip_limit)
   );
 
-  cpt_clock_gate u_grange_base_high_gate (
-      .clk      (clk),
-      .enable   (grange_base_high_load),
-      .gated_clk(grange_base_high_clk)
-  );
-
-  cpt_clock_gate u_grange_limit_low_gate (
-      .clk      (clk),
-      .enable   (grange_limit_low_load),
-      .gated_clk(grange_limit_low_clk)
-  );
-
-  cpt_clock_gate u_grange_limit_high_gate (
-      .clk      (clk),
-      .enable   (grange_limit_high_load),
-      .gated_clk(grange_limit_high_clk)
-  );
-
-  cpt_clock_gate u_grange_attr_gate (
-      .clk      (clk),
-      .enable   (grange_attr_load),
-      .gated_clk(grange_attr_clk)
-  );
-
-  cpt_clock_gate u_grange_offset_low_gate (
-      .clk      (clk),
-      .enable   (grange_offset_low_load),
-      .gated_clk(grange_offset_low_clk)
-  );
-
-  cpt_clock_gate u_grange_offset_high_gate (
-      .clk      (clk),
-      .enable   (grange_offset_high_load),
-      .gated_clk(grange_offset_high_clk)
-  );
-
-  always_ff @(posedge grange_base_low_clk) begin
-    grange_base_low_q <= grange_base_d[BOUND_LOW_W-1:0];
-  end
-
-  always_ff @(posedge grange_base_high_clk) begin
-    grange_base_high_q <= grange_base_d[PN_W-1:BOUND_LOW_W];
-  end
-
-  always_ff @(posedge grange_limit_low_clk) begin
-    grange_limit_low_q <= grange_limit_d[BOUND_LOW_W-1:0];
-  end
-
-  always_ff @(posedge grange_limit_high_clk) begin
-    grange_limit_high_q <= grange_limit_d[PN_W-1:BOUND_LOW_W];
-  end
-
-  assign grange_base_q  = {grange_base_high_q, grange_base_low_q};
-  assign grange_limit_q = {grange_limit_high_q, grange_limit_low_q};
-
-  always_ff @(posedge grange_attr_clk) begin
-    grange_perm_q <= grange_attr_d.perm;
-  end
-
-  always_ff @(posedge grange_offset_low_clk) begin
-    grange_offset_low_q <= grange_attr_d.offset[ADD_LOW_W-1:0];
-  end
-
-  always_ff @(posedge grange_offset_high_clk) begin
-    grange_offset_high_q <= grange_attr_d.offset[PPN_W-1:ADD_LOW_W];
-  end
-
-  assign grange_attr_q = {grange_offset_high_q, grange_offset_low_q, grange_perm_q};
-
-  // Intersection with the VS descriptor
-  always_comb begin
-    clip_base = grange_base_q[VPN_W-1:0];
-    if (grange_base_q[VPN_W] || clip_base < result_span_q.base[VPN_W-1:0]) begin
-      clip_base = result_span_q.base[VPN_W-1:0];
-    end
-    clip_limit = grange_limit_q[VPN_W-1:0];
-    if (grange_limit_q[VPN_W] || clip_limit > result_span_q.limit[VPN_W-1:0]) begin
-      clip_limit = result_span_q.limit[VPN_W-1:0];
-    end
-  end
+  assign grange_attr_q = {grange_offset, grange_perm};
 
   // Fill. A range whose every access faults is not filled: A clear at either
   // stage, or U clear at the G stage, where every access counts as a user one.

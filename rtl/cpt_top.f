@@ -16,6 +16,8 @@ rtl/cpt_fill_queue.sv
 rtl/cpt_walk_step.sv
 rtl/cpt_page_walker.sv
 rtl/cpt_axi_read.sv
+rtl/cpt_range_node_decode.sv
+rtl/cpt_range_grange.sv
 rtl/cpt_range_walker.sv
 rtl/cpt_shootdown.sv
 rtl/cpt_ring_rx.sv

@@ -1,5 +1,7 @@
 rtl/cpt_pkg.sv
 rtl/cpt_clock_gate.sv
+rtl/cpt_range_node_decode.sv
+rtl/cpt_range_grange.sv
 rtl/cpt_range_walker.sv
 rtl/cpt_axi_read.sv
 rtl/checkers/cpt_range_walker_checker.sv

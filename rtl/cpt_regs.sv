@@ -142,6 +142,7 @@ module cpt_regs
   logic         [      SEQ_W-1:0] submit_seq_q;
   logic         [      SEQ_W-1:0] complete_seq_q;
   logic         [     WINDOW_W:0] retired_ahead_q;
+  logic         [     WINDOW_W:0] retired_ahead_kept;
   logic         [      SEQ_W-1:0] next_complete_seq;
   logic         [      SEQ_W-1:0] window_used;
   logic         [ SEQ_WINDOW-1:0] failed_map_q;
@@ -380,6 +381,10 @@ module cpt_regs
   assign complete_step = !fail_pending_q && (retired_ahead_q != '0) && !next_failed;
   assign fail_step = !fail_pending_q && (retired_ahead_q != '0) && next_failed;
 
+  // A retirement arrives late in the cycle from the ring node, so it only
+  // picks between two counts formed without it
+  assign retired_ahead_kept = retired_ahead_q - (WINDOW_W + 1)'(fail_ack || complete_step);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       submit_seq_q <= '0;
@@ -397,8 +402,7 @@ module cpt_regs
       end
 
       // Retired commands not yet past COMPLETE_SEQ; the ring node retires in order
-      retired_ahead_q <= retired_ahead_q + (WINDOW_W + 1)'(ring_regs_retire_valid) -
-          (WINDOW_W + 1)'(fail_ack || complete_step);
+      retired_ahead_q <= ring_regs_retire_valid ? retired_ahead_kept + 1'b1 : retired_ahead_kept;
 
       if (fail_ack) begin
         complete_seq_q <= next_complete_seq;

@@ -63,7 +63,7 @@ Units
        overlap match for shootdowns
      - built
    * - Range walker
-     - ``cpt_range_walker``
+     - ``cpt_range_walker``, ``cpt_range_node_decode``, ``cpt_range_grange``
      - Background B-tree search after a page-walk fill, range TLB fill
      - built
    * - Shootdown engine
@@ -125,12 +125,22 @@ other miss waits in its slot and is offered to the walker, oldest first.
 
 A slot stores its tag and port from acceptance on. The rest of the request
 (regime, page, the bits above the VPN and the permission-check fields) goes
-down the pipeline with it, and the slot gets one 63-bit payload written in
+down the pipeline with it, and the slot gets one 59-bit payload written in
 stage 2. A miss writes its regime, page and check fields there, and an
 answer writes result, PPN, size and both permission sets. A waiting miss
 never has an answer, so the two share the bits. The ports clear the fields
 that a fault does not report, so a stored answer may carry data behind a
 fault code.
+
+The payload leaves out three leaf bits that the port rebuilds. A
+translation passes its check only with A set at each of its stages, U set at
+the G stage and one of R, W and X set, and a stage that it does not have
+reports zero leaf bits. So the port sets A of each stage, and U of the G
+stage, to the OR of that stage's R, W and X. For example, a VS+G hit with
+stage-1 bits D A U R stores D U R and reports D A U R again. On a guest-page
+fault the implicit-access flag is stored in PPN bit 38, just above the GPA
+page. The lookup checker asserts the rebuild rule on every hit and walk
+answer that translates.
 
 The walker's answer (outcome and slot mask) is registered as it enters the
 front end, because it comes straight out of the walker's step datapath. In
@@ -368,7 +378,10 @@ enabled, and runs one search at a time. A trigger that arrives while it is busy
 is dropped. It processes a node beat by beat as the burst returns, so no node
 buffer is needed, and acts on the node in the cycle after the last beat. A
 malformed node, an AXI error or a tree deeper than eight levels ends the search
-without a fill and sets a sticky status bit.
+without a fill and sets a sticky status bit. The search control and the
+node-address adds are in ``cpt_range_walker``, the beat decode of a node is in
+``cpt_range_node_decode``, and the kept G range with its bound and fill-offset
+adds and the final clip is in ``cpt_range_grange``.
 
 For V=1 with both stages it searches the VS table for the GVA page and
 translates each VS node address, a GPA, through a G range. It keeps the last G
@@ -547,6 +560,14 @@ timed-out command frees its place early, and a purge marker clears holds. The
 16-node test ``ring_fair`` checks W on every command with every node
 injecting.
 
+The register block turns the staged base and length into the command's last
+page over the two phases of the CMD_OP write, because a 40-bit ripple add
+followed by the queue write does not fit in one cycle. In every setup phase it
+sums the low 20 bits and registers them with their carry, and in the access
+phase it adds the high half and saturates. The staging registers cannot change
+between the two phases of one transfer, so the push is the same as with one
+add.
+
 The Murphi models (``make model``, outside CI) check these rules at the
 smallest sizes at which commands collide. doc/models.rst says what they
 contain, what they leave out and what they found.
@@ -625,7 +646,12 @@ below kept, which gives 39,501 cells in all, because synthesis cannot optimize
 across the kept borders. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
-is the current design at the high effort that ``make synth`` now uses.
+is the current design at the high effort that ``make synth`` now uses. The
+rows of the lookup front end, the range walker and the register block come
+from a later run of the same command (39,391 cells in all), after the slot
+payload, the last-page and the range-walker split changes. That run keeps
+``cpt_range_walker`` with its two submodules inside it, because keeping them
+apart adds about 200 cells at the new borders (2,492 in all).
 
 .. list-table::
    :header-rows: 1
@@ -639,10 +665,11 @@ is the current design at the high effort that ``make synth`` now uses.
      - 9,600
      - 10,712
      - 9,438
-   * - Range walker (``cpt_range_walker``)
+   * - Range walker (``cpt_range_walker`` with its ``cpt_range_node_decode``
+       and ``cpt_range_grange``)
      - 2,100
      - 2,544
-     - 2,302
+     - 2,294
    * - Shootdown engine (``cpt_shootdown``)
      - 800
      - 766
@@ -682,7 +709,7 @@ is the current design at the high effort that ``make synth`` now uses.
    * - Lookup front end (``cpt_lookup``)
      - 4,200
      - 5,312
-     - 4,739
+     - 4,589
    * - Context table (``cpt_context_table``)
      - 1,500
      - 2,168
@@ -694,7 +721,7 @@ is the current design at the high effort that ``make synth`` now uses.
    * - Register block (``cpt_regs``)
      - 1,000
      - 1,070
-     - 956
+     - 934
 
 The walk caches, the lookup, the range walker and the AXI master with the
 fill queue are still over their budgets, and doc/known_issues.rst says what a

@@ -318,9 +318,17 @@ context in the compare cycle suppresses the hit, because every match has that
 context. Stage-1 entries have levels 1 to 3, so that cache keeps no page bits
 below bit 9, and a G leaf's page size is its entry's level.
 
+The walker registers every fill and writes it in the cycle after its event,
+which keeps the read return and the PTE checks away from the valid bits and
+the entry clock gates. The registered fill keeps its epoch and its context
+index. It is dropped if a bump, a walk-cache invalidation of its context or an
+eviction of its context index comes in its write cycle. The eviction must win
+there, because one cycle after the event the index may already name another
+context.
+
 A walk probes a cache at its start and on each PTE return. The event writes
-the walk's new position and registers the probe with the GPA to translate, the
-caches compare in the next cycle from that register and the walk's stored page,
+the walk's new position and registers the probe with its stage-1 page and the
+GPA to translate, the caches compare in the next cycle from those registers,
 and the hit is applied in the cycle after that, so the compare starts from
 flops. The walk waits in its probe state for those two cycles, which adds at
 most five cycles to a nested attempt and no reads. A cached G leaf is fed back

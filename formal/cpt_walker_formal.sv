@@ -128,12 +128,14 @@ module cpt_walker_formal
   logic                       entry_stale;
   logic                       entry_write;
   logic                       wc_fill;
+  logic                       wc_write;
 
   assign event_walk  = u_walker.event_walk;
   assign entry_valid = u_walker.u_fill_queue.entry_valid_q;
   assign entry_stale = u_walker.u_fill_queue.entry_stale_q;
   assign entry_write = u_walker.u_fill_queue.entry_write;
   assign wc_fill     = u_walker.s1_fill_valid || u_walker.g_fill_valid;
+  assign wc_write    = u_walker.s1_fill_write || u_walker.g_fill_write;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKS; w++) begin
@@ -185,16 +187,19 @@ module cpt_walker_formal
   end
 
   // Ghost state: an attempt that was live at a bump, a queued fill of such an
-  // attempt, and a restart mark
+  // attempt, a registered walk-cache fill of such an attempt, and a restart
+  // mark
   logic [NUM_WALKS-1:0] attempt_old_q;
   logic [NUM_WALKS-1:0] marked_q;
   logic                 entry_old_q;
+  logic                 wc_fill_old_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       attempt_old_q <= '0;
       marked_q      <= '0;
       entry_old_q   <= 1'b0;
+      wc_fill_old_q <= 1'b0;
     end else begin
       for (int w = 0; w < NUM_WALKS; w++) begin
         if (!walk_live[w] || start_now[w]) begin
@@ -209,6 +214,11 @@ module cpt_walker_formal
         entry_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
       end else begin
         entry_old_q <= entry_old_q || sd_walker_bump;
+      end
+      if (wc_fill) begin
+        wc_fill_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
+      end else begin
+        wc_fill_old_q <= wc_fill_old_q || sd_walker_bump;
       end
     end
   end
@@ -233,6 +243,11 @@ module cpt_walker_formal
       a_wc_fill_epoch :
       assert (!wc_fill || (!sd_walker_bump && (u_walker.walk_pos_q[event_walk].epoch == walker_epoch)));
       a_wc_fill_not_old : assert (!wc_fill || !attempt_old_q[event_walk]);
+
+      // and so do their writes one cycle later
+      a_wc_write_epoch :
+      assert (!wc_write || (!sd_walker_bump && (u_walker.fill_epoch_q == walker_epoch)));
+      a_wc_write_not_old : assert (!wc_write || !wc_fill_old_q);
     end
   end
 

@@ -186,6 +186,19 @@ module cpt_page_walker
   logic s1_fill_valid;
   logic g_fill_valid;
   g_cache_data_t g_fill_data;
+  logic s1_fill_q;
+  logic g_fill_q;
+  logic [CTX_W-1:0] fill_ctx_q;
+  logic [EPOCH_W-1:0] fill_epoch_q;
+  logic [LEVEL_W-1:0] s1_fill_level_q;
+  logic [PN_W-1:0] s1_fill_page_q;
+  logic [PPN_W-1:0] s1_fill_ppn_q;
+  logic [LEVEL_W-1:0] g_fill_level_q;
+  logic [PN_W-1:0] g_fill_page_q;
+  g_cache_data_t g_fill_data_q;
+  logic fill_current;
+  logic s1_fill_write;
+  logic g_fill_write;
   logic s1_cache_hit;
   logic [LEVEL_W-1:0] s1_cache_hit_level;
   logic [PPN_W-1:0] s1_cache_hit_ppn;
@@ -199,7 +212,7 @@ module cpt_page_walker
   logic [NUM_WALKS-1:0] probe_walk_q;
   logic [CTX_W-1:0] probe_s1_ctx_q;
   logic [CTX_W-1:0] probe_g_ctx_q;
-  walk_key_t probe_key;
+  logic [PN_W-1:0] probe_s1_page_q;
   logic [PN_W-1:0] probe_gpa_q;
   logic apply_valid_q;
   logic apply_s1_q;
@@ -439,6 +452,43 @@ module cpt_page_walker
     g_cache_hit_perm.r = g_cache_hit_data.leaf;
   end
 
+  // Fill register. A walk-cache fill is written one cycle after its event, so
+  // the read return and the PTE checks never reach the caches' valid bits and
+  // clock-gate enables in one cycle. The fill keeps its epoch and is dropped by
+  // a bump in its write cycle. An eviction of its context index in that cycle
+  // also drops it, because the index may then name another context.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_fill_q <= 1'b0;
+      g_fill_q  <= 1'b0;
+    end else begin
+      s1_fill_q <= s1_fill_valid;
+      g_fill_q  <= g_fill_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_fill_valid || g_fill_valid) begin
+      fill_ctx_q   <= event_ctx;
+      fill_epoch_q <= walk_pos_q[event_walk].epoch;
+    end
+    if (s1_fill_valid) begin
+      s1_fill_level_q <= step_s1_cache_level;
+      s1_fill_page_q  <= s1_cache_page;
+      s1_fill_ppn_q   <= step_s1_cache_ppn;
+    end
+    if (g_fill_valid) begin
+      g_fill_level_q <= step_g_cache_level;
+      g_fill_page_q  <= walk_pos_q[event_walk].gpa;
+      g_fill_data_q  <= g_fill_data;
+    end
+  end
+
+  assign fill_current = (fill_epoch_q == epoch_q) & !sd_walker_bump &
+      !(ctx_evict_valid & (ctx_evict_idx == fill_ctx_q));
+  assign s1_fill_write = s1_fill_q & fill_current;
+  assign g_fill_write = g_fill_q & fill_current;
+
   cpt_walk_cache #(
       .ENTRIES  (WALK_CACHE_ENTRIES),
       .DATA_W   (PPN_W),
@@ -448,15 +498,15 @@ module cpt_page_walker
       .rst_n                 (rst_n),
       .walker_wc_lookup_valid(s1_lookup_valid),
       .walker_wc_lookup_ctx  (probe_s1_ctx_q),
-      .walker_wc_lookup_page ({probe_key.xlate == XLATE_VSG, probe_key.page[PN_W-2:0]}),
+      .walker_wc_lookup_page (probe_s1_page_q),
       .wc_walker_hit         (s1_cache_hit),
       .wc_walker_hit_level   (s1_cache_hit_level),
       .wc_walker_hit_data    (s1_cache_hit_ppn),
-      .walker_wc_fill_valid  (s1_fill_valid),
-      .walker_wc_fill_ctx    (event_ctx),
-      .walker_wc_fill_level  (step_s1_cache_level),
-      .walker_wc_fill_page   (s1_cache_page),
-      .walker_wc_fill_data   (step_s1_cache_ppn),
+      .walker_wc_fill_valid  (s1_fill_write),
+      .walker_wc_fill_ctx    (fill_ctx_q),
+      .walker_wc_fill_level  (s1_fill_level_q),
+      .walker_wc_fill_page   (s1_fill_page_q),
+      .walker_wc_fill_data   (s1_fill_ppn_q),
       .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
       .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
       .ctx_evict_valid       (ctx_evict_valid),
@@ -476,11 +526,11 @@ module cpt_page_walker
       .wc_walker_hit         (g_cache_hit),
       .wc_walker_hit_level   (g_cache_hit_level),
       .wc_walker_hit_data    (g_cache_hit_data),
-      .walker_wc_fill_valid  (g_fill_valid),
-      .walker_wc_fill_ctx    (event_ctx),
-      .walker_wc_fill_level  (step_g_cache_level),
-      .walker_wc_fill_page   (walk_pos_q[event_walk].gpa),
-      .walker_wc_fill_data   (g_fill_data),
+      .walker_wc_fill_valid  (g_fill_write),
+      .walker_wc_fill_ctx    (fill_ctx_q),
+      .walker_wc_fill_level  (g_fill_level_q),
+      .walker_wc_fill_page   (g_fill_page_q),
+      .walker_wc_fill_data   (g_fill_data_q),
       .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
       .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
       .ctx_evict_valid       (ctx_evict_valid),
@@ -488,8 +538,8 @@ module cpt_page_walker
   );
 
   // Probe pipeline. The event writes the slot's new position and registers the
-  // probe; the caches compare in the next cycle from the slot's stored page
-  // and GPA, and the hit is applied one cycle after that. The slot waits in
+  // probe with both keys, the caches compare in the next cycle, and the hit is
+  // applied one cycle after that. The slot waits in
   // WALK_PROBE throughout, so no event writes its position meanwhile. A
   // stage-1 hit skips the G-stage translation that was also probed.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -506,16 +556,17 @@ module cpt_page_walker
     // Each cache has its own copy of the context index, which halves the load
     // on the compare's first net
     if (event_probe && step_probe_s1) begin
-      probe_s1_ctx_q <= event_ctx;
+      probe_s1_ctx_q  <= event_ctx;
+      probe_s1_page_q <= s1_cache_page;
     end
     if (event_probe && step_probe_g) begin
       probe_g_ctx_q <= event_ctx;
-      probe_gpa_q <= step_gpa;
+      probe_gpa_q   <= step_gpa;
     end
     if (event_probe) begin
-      probe_s1_q    <= step_probe_s1;
-      probe_g_q     <= step_probe_g;
-      probe_walk_q  <= event_onehot;
+      probe_s1_q   <= step_probe_s1;
+      probe_g_q    <= step_probe_g;
+      probe_walk_q <= event_onehot;
     end
     if (probe_valid_q) begin
       apply_s1_q   <= probe_s1_q;
@@ -524,22 +575,19 @@ module cpt_page_walker
     end
   end
 
-  // Compare keys. The G-stage key is the GPA registered from the step, and the
-  // stage-1 key is selected by the one-hot walk straight from flops.
+  // Walk fields of the applied probe
   always_comb begin
-    probe_key = '0;
     apply_key = '0;
     apply_pos = '0;
     for (int w = 0; w < NUM_WALKS; w++) begin
-      probe_key = probe_key | (walk_key_q[w] & {$bits(walk_key_t){probe_walk_q[w]}});
-      apply_key = apply_key | (walk_key_q[w] & {$bits(walk_key_t){apply_walk_q[w]}});
-      apply_pos = apply_pos | (walk_pos_q[w] & {$bits(walk_pos_t){apply_walk_q[w]}});
+      apply_key = apply_key | (walk_key_q[w] & {$bits(walk_key_t) {apply_walk_q[w]}});
+      apply_pos = apply_pos | (walk_pos_q[w] & {$bits(walk_pos_t) {apply_walk_q[w]}});
     end
   end
 
   // Hit applied
   assign probe_s1_hit = apply_valid_q & apply_s1_q & s1_cache_hit;
-  assign probe_g_hit  = apply_valid_q & apply_g_q & g_cache_hit;
+  assign probe_g_hit = apply_valid_q & apply_g_q & g_cache_hit;
   assign probe_g_leaf = g_cache_hit_data.leaf;
   assign probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
 
@@ -558,7 +606,7 @@ module cpt_page_walker
       probe_step.g_level = g_cache_hit_level;
       probe_step.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_perm});
     end else if (probe_g_hit) begin
-      probe_step.g_level = probe_next_level;
+      probe_step.g_level  = probe_next_level;
       probe_step.pte_addr = {g_cache_hit_data.ppn, apply_pos.gpa[probe_next_level*9+:9], 3'b000};
     end
   end

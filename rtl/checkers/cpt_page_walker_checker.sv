@@ -56,7 +56,13 @@ module cpt_page_walker_checker
     input logic                                 probe_s1_hit,
     input logic                                 probe_g_hit,
     input logic      [  EPOCH_W-1:0]            event_epoch,
-    input logic                                 fill_write
+    input logic                                 fill_write,
+    input logic                                 s1_fill_write,
+    input logic                                 g_fill_write,
+    input logic      [    CTX_W-1:0]            wc_fill_ctx,
+    input logic      [  EPOCH_W-1:0]            wc_fill_epoch,
+    input logic                                 ctx_evict_valid,
+    input logic      [    CTX_W-1:0]            ctx_evict_idx
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -326,16 +332,22 @@ module cpt_page_walker_checker
   // without a current context.
   a_probe_state :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    event_probe |=> probe_valid_q && probe_walk_q == NUM_WALKS'(1) << $past(event_walk) &&
-      walk_state[$past(event_walk)] == STATE_PROBE);
+    event_probe |=> probe_valid_q && probe_walk_q == NUM_WALKS'(1) << $past(
+      event_walk
+  ) && walk_state[$past(
+      event_walk
+  )] == STATE_PROBE);
 
   a_probe_to_apply :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    probe_valid_q |=> apply_valid_q && apply_walk_q == $past(probe_walk_q));
+    probe_valid_q |=> apply_valid_q && apply_walk_q == $past(
+      probe_walk_q
+  ));
 
   a_probe_onehot :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    probe_valid_q |-> $onehot(probe_walk_q));
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q |-> $onehot(
+      probe_walk_q
+  ));
 
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_probe_owned
     a_probe_state_owned :
@@ -384,6 +396,29 @@ module cpt_page_walker_checker
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |-> !attempt_old_q[event_walk]);
 
+  // Registered walk-cache fills: written in the cycle after their event, and
+  // only while their epoch is current and their context index is not evicted
+  a_fill_write_s1 :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) s1_fill_write |-> $past(
+      s1_fill_valid
+  ));
+
+  a_fill_write_g :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n) g_fill_write |-> $past(
+      g_fill_valid
+  ));
+
+  a_fill_write_current :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    (s1_fill_write || g_fill_write) |->
+      !sd_walker_bump && wc_fill_epoch == walker_epoch &&
+      !(ctx_evict_valid && ctx_evict_idx == wc_fill_ctx));
+
+  c_fill_write_dropped :
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) $past(
+      s1_fill_valid || g_fill_valid
+  ) && sd_walker_bump);
+
   // A replayed G-stage leaf never comes with a read return, and only S1 and
   // VS walks start from the stage-1 cache without a G-stage translation
   a_replay_event :
@@ -391,8 +426,8 @@ module cpt_page_walker_checker
     event_replay |-> !axi_walker_resp_valid && walk_state[event_walk] == STATE_REPLAY);
 
   // The registered start pick is the lowest slot in START or REPLAY
-  logic                start_expected;
-  logic [WALK_W-1:0]   start_expected_walk;
+  logic              start_expected;
+  logic [WALK_W-1:0] start_expected_walk;
 
   always_comb begin
     start_expected = 1'b0;
@@ -496,5 +531,11 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .probe_s1_hit              (probe_s1_hit),
     .probe_g_hit               (probe_g_hit),
     .event_epoch               (walk_pos_q[event_walk].epoch),
-    .fill_write                (u_fill_queue.entry_write)
+    .fill_write                (u_fill_queue.entry_write),
+    .s1_fill_write             (s1_fill_write),
+    .g_fill_write              (g_fill_write),
+    .wc_fill_ctx               (fill_ctx_q),
+    .wc_fill_epoch             (fill_epoch_q),
+    .ctx_evict_valid           (ctx_evict_valid),
+    .ctx_evict_idx             (ctx_evict_idx)
 );

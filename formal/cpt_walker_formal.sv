@@ -40,9 +40,11 @@ module cpt_walker_formal
   logic        [   WALK_W-1:0] walker_axi_req_walk;
   logic        [     PA_W-1:0] walker_axi_req_addr;
   logic        [NUM_WALKS-1:0] walker_axi_active;
-  logic        [  EPOCH_W-1:0] walker_epoch;
   logic                        walker_rwalk_trigger_valid;
   fill_t                       walker_rwalk_trigger;
+  logic        [  EPOCH_W-1:0] walker_epoch;
+
+  assign walker_epoch = u_walker.epoch_q;
 
   cpt_page_walker u_walker (
       .clk                       (clk),
@@ -69,7 +71,6 @@ module cpt_walker_formal
       .walker_axi_active         (walker_axi_active),
       .sd_walker_bump            (sd_walker_bump),
       .sd_walker_cmd             (sd_walker_cmd),
-      .walker_epoch              (walker_epoch),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
       .ctx_cur_valid             (ctx_cur_valid),

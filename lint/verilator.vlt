@@ -1,9 +1,5 @@
 `verilator_config
 
-// The page walker's epoch output has no reader at the top, because the range
-// walker tracks bumps itself
-lint_off -rule PINCONNECTEMPTY -file "*rtl/cpt_top.sv" -match "*'walker_epoch'*"
-
 // Package parameters
 // The package holds the widths and codes of every unit, and some codes
 // (MODE_BARE, AXI_RESP_OKAY) are named for the reader only.

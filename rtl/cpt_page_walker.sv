@@ -39,7 +39,6 @@ module cpt_page_walker
     output logic         [ NUM_WALKS-1:0]            walker_axi_active,
     input  logic                                     sd_walker_bump,
     input  cmd_t                                     sd_walker_cmd,
-    output logic         [   EPOCH_W-1:0]            walker_epoch,
     output logic                                     walker_rwalk_trigger_valid,
     output fill_t                                    walker_rwalk_trigger,
     input  logic         [           1:0]            ctx_cur_valid,
@@ -791,8 +790,6 @@ module cpt_page_walker
       epoch_q <= epoch_next;
     end
   end
-
-  assign walker_epoch = epoch_q;
 
   // Answer
   assign walker_lookup_ans_valid = answer_fire;

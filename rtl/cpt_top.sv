@@ -314,7 +314,6 @@ module cpt_top
       .walker_axi_active         (walker_axi_active),
       .sd_walker_bump            (sd_walker_bump),
       .sd_walker_cmd             (sd_walker_cmd),
-      .walker_epoch              (),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
       .ctx_cur_valid             (ctx_cur_valid),

@@ -507,7 +507,7 @@ bind cpt_page_walker cpt_page_walker_checker u_page_walker_checker (
     .walker_axi_active         (walker_axi_active),
     .sd_walker_bump            (sd_walker_bump),
     .sd_walker_cmd             (sd_walker_cmd),
-    .walker_epoch              (walker_epoch),
+    .walker_epoch              (epoch_q),
     .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
     .walk_state                (walk_state_q),
     .walk_key                  (walk_key_q),

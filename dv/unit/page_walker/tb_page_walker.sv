@@ -39,7 +39,6 @@ module tb_page_walker;
   logic [NUM_WALKS-1:0] walker_axi_active;
   logic sd_walker_bump;
   cmd_t sd_walker_cmd;
-  logic [EPOCH_W-1:0] walker_epoch;
   logic walker_rwalk_trigger_valid;
   fill_t walker_rwalk_trigger;
   logic [1:0] ctx_cur_valid;
@@ -98,7 +97,6 @@ module tb_page_walker;
       .walker_axi_active         (walker_axi_active),
       .sd_walker_bump            (sd_walker_bump),
       .sd_walker_cmd             (sd_walker_cmd),
-      .walker_epoch              (walker_epoch),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
       .ctx_cur_valid             (ctx_cur_valid),
@@ -422,7 +420,7 @@ module tb_page_walker;
       // Fills
       if (walker_ptlb_fill_valid && ptlb_walker_fill_ready) begin
         automatic bit found = 0;
-        check(walker_ptlb_fill.epoch == walker_epoch && !sd_walker_bump,
+        check(walker_ptlb_fill.epoch == epoch_model && !sd_walker_bump,
               "fill written with a stale epoch");
         check(walker_rwalk_trigger_valid && walker_rwalk_trigger == walker_ptlb_fill,
               "range-walker trigger does not follow the fill");
@@ -448,7 +446,7 @@ module tb_page_walker;
       ptlb_walker_fill_ready <= chance(fill_ready_percent);
 
       // Epoch
-      check(walker_epoch == epoch_model, "walker epoch differs from the count of bumps");
+      check(u_walker.epoch_q == epoch_model, "walker epoch differs from the count of bumps");
       if (sd_walker_bump) epoch_model++;
 
       // Misses to the walker
@@ -875,7 +873,7 @@ module tb_page_walker;
         wait_quiet();
         check(last_answer_cycle > last_bump_cycle, "no answer before or at the bump");
         check(u_memory.count_reads_at(root_addr) == 2, "walk restarted");
-        check(last_fill.ppn == pte_ppn(new_leaf) && last_fill.epoch == walker_epoch,
+        check(last_fill.ppn == pte_ppn(new_leaf) && last_fill.epoch == epoch_model,
               "fill from the restarted walk");
       end else if (offset == 1) begin
         // Bump while the root read is outstanding

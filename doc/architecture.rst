@@ -44,9 +44,10 @@ Units
        bits in flops, the 1 GiB array, fill and invalidation
      - built
    * - Page walker
-     - ``cpt_page_walker``, ``cpt_walk_step``, ``cpt_fill_queue``
-     - Four walk slots on one step datapath, joins, fill queue, epoch and
-       restart marks
+     - ``cpt_page_walker``, ``cpt_walk_step``, ``cpt_walk_probe``,
+       ``cpt_fill_queue``
+     - Four walk slots on one step datapath, joins, walk-cache probe and
+       fill pipeline, fill queue, epoch and restart marks
      - built
    * - AXI read master
      - ``cpt_axi_read``
@@ -326,7 +327,9 @@ eviction of its context index comes in its write cycle. The eviction must win
 there, because one cycle after the event the index may already name another
 context.
 
-A walk probes a cache at its start and on each PTE return. The event writes
+The walker's side of the caches (probe and fill registers, the hit applied to
+the walk) sits in ``cpt_walk_probe``. A walk probes a cache at its start and on
+each PTE return. The event writes
 the walk's new position and registers the probe with its stage-1 page and the
 GPA to translate, the caches compare in the next cycle from those registers,
 and the hit is applied in the cycle after that, so the compare starts from

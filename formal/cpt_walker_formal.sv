@@ -136,7 +136,7 @@ module cpt_walker_formal
   assign entry_stale = u_walker.u_fill_queue.entry_stale_q;
   assign entry_write = u_walker.u_fill_queue.entry_write;
   assign wc_fill     = u_walker.s1_fill_valid || u_walker.g_fill_valid;
-  assign wc_write    = u_walker.s1_fill_write || u_walker.g_fill_write;
+  assign wc_write    = u_walker.u_probe.s1_fill_write || u_walker.u_probe.g_fill_write;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKS; w++) begin
@@ -247,7 +247,7 @@ module cpt_walker_formal
 
       // and so do their writes one cycle later
       a_wc_write_epoch :
-      assert (!wc_write || (!sd_walker_bump && (u_walker.fill_epoch_q == walker_epoch)));
+      assert (!wc_write || (!sd_walker_bump && (u_walker.u_probe.fill_epoch_q == walker_epoch)));
       a_wc_write_not_old : assert (!wc_write || !wc_fill_old_q);
     end
   end
@@ -279,7 +279,7 @@ module cpt_walker_formal
                 ((u_walker.walk_pos_q[w].epoch == walker_epoch) == !attempt_old_q[w]));
         h_probe :
         assert ((u_walker.walk_state_q[w] == 3'd4) ==
-                ((u_walker.probe_valid_q && u_walker.probe_walk_q[w]) ||
+                ((u_walker.u_probe.probe_valid_q && u_walker.u_probe.probe_walk_q[w]) ||
                  (u_walker.apply_valid_q && u_walker.apply_walk_q[w])));
       end
     end
@@ -295,11 +295,11 @@ module cpt_walker_formal
       assert ((u_walker.start_any_q == (start_ready != '0)) &&
               (!u_walker.start_any_q || ((u_walker.start_walk_q == start_lowest) &&
                (u_walker.start_replay_q == (u_walker.walk_state_q[start_lowest] == 3'd5)))));
-      h_probe_onehot : assert (!u_walker.probe_valid_q || one_walk(u_walker.probe_walk_q));
+      h_probe_onehot : assert (!u_walker.u_probe.probe_valid_q || one_walk(u_walker.u_probe.probe_walk_q));
       h_apply_onehot : assert (!u_walker.apply_valid_q || one_walk(u_walker.apply_walk_q));
       h_probe_apart :
-      assert (!(u_walker.probe_valid_q && u_walker.apply_valid_q) ||
-              ((u_walker.probe_walk_q & u_walker.apply_walk_q) == '0));
+      assert (!(u_walker.u_probe.probe_valid_q && u_walker.apply_valid_q) ||
+              ((u_walker.u_probe.probe_walk_q & u_walker.apply_walk_q) == '0));
     end
   end
 

@@ -52,11 +52,6 @@ module cpt_page_walker
   // A command covers walks within its span widened to 512 GiB boundaries
   localparam int unsigned TERA_PAGE_SHIFT = 27;
 
-  // G-stage cache payload: next table or leaf PPN, and the leaf bits. Only a
-  // leaf that passed an implicit read is cached, so R, A and U are set exactly
-  // for leaves and stored as one bit. A leaf's size is the entry's level.
-  localparam int unsigned G_CACHE_W = PPN_W + 5;
-
   typedef enum logic [2:0] {
     WALK_IDLE,
     WALK_START,
@@ -70,15 +65,6 @@ module cpt_page_walker
     xlate_e          xlate;
     logic [PN_W-1:0] page;
   } walk_key_t;
-
-  typedef struct packed {
-    logic [PPN_W-1:0] ppn;
-    logic             leaf;
-    logic             d;
-    logic             g;
-    logic             x;
-    logic             w;
-  } g_cache_data_t;
 
   // Two-dimensional walk position: stage-1 level, G-stage level, the GPA under
   // G-stage translation, whether that translation is implicit, and the VS leaf
@@ -174,57 +160,21 @@ module cpt_page_walker
   logic step_g_cache_fill;
   logic [LEVEL_W-1:0] step_g_cache_level;
   logic [PPN_W-1:0] step_g_cache_ppn;
-  // A and U of a cached leaf equal its R
-  /* verilator lint_off UNUSEDSIGNAL */
   pte_perm_t step_g_cache_perm;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic [PN_W-1:0] s1_cache_page;
-  logic s1_lookup_valid;
-  logic g_lookup_valid;
   logic s1_fill_valid;
   logic g_fill_valid;
-  g_cache_data_t g_fill_data;
-  logic s1_fill_q;
-  logic g_fill_q;
-  logic [CTX_W-1:0] fill_ctx_q;
-  logic [EPOCH_W-1:0] fill_epoch_q;
-  logic [LEVEL_W-1:0] s1_fill_level_q;
-  logic [PN_W-1:0] s1_fill_page_q;
-  logic [PPN_W-1:0] s1_fill_ppn_q;
-  logic [LEVEL_W-1:0] g_fill_level_q;
-  logic [PN_W-1:0] g_fill_page_q;
-  g_cache_data_t g_fill_data_q;
-  logic fill_current;
-  logic s1_fill_write;
-  logic g_fill_write;
-  logic s1_cache_hit;
-  logic [LEVEL_W-1:0] s1_cache_hit_level;
-  logic [PPN_W-1:0] s1_cache_hit_ppn;
-  logic g_cache_hit;
-  logic [LEVEL_W-1:0] g_cache_hit_level;
-  g_cache_data_t g_cache_hit_data;
-  pte_perm_t g_cache_hit_perm;
-  logic probe_valid_q;
-  logic probe_s1_q;
-  logic probe_g_q;
-  logic [NUM_WALKS-1:0] probe_walk_q;
-  logic [CTX_W-1:0] probe_s1_ctx_q;
-  logic [CTX_W-1:0] probe_g_ctx_q;
-  logic [PN_W-1:0] probe_s1_page_q;
-  logic [PN_W-1:0] probe_gpa_q;
   logic apply_valid_q;
-  logic apply_s1_q;
-  logic apply_g_q;
   logic [NUM_WALKS-1:0] apply_walk_q;
-  walk_key_t apply_key;
-  walk_pos_t apply_pos;
   logic probe_s1_hit;
   logic probe_g_hit;
-  logic probe_g_leaf;
-  logic [LEVEL_W-1:0] probe_next_level;
+  logic probe_replay;
   walk_step_t probe_step;
-  walk_state_e probe_state;
+  logic [NUM_WALKS-1:0][PN_W-1:0] walk_page;
+  logic [NUM_WALKS-1:0][PN_W-1:0] walk_gpa;
+  logic [NUM_WALKS-1:0][LEVEL_W-1:0] walk_s1_level;
+  logic [NUM_WALKS-1:0][LEVEL_W-1:0] walk_g_level;
 
   logic [NUM_WALKS-1:0] issue_want;
   logic issue_lock_q;
@@ -427,188 +377,62 @@ module cpt_page_walker
   assign s1_cache_page = {
     walk_key_q[event_walk].xlate == XLATE_VSG, walk_key_q[event_walk].page[PN_W-2:0]
   };
-  assign s1_lookup_valid = probe_valid_q & probe_s1_q;
-  assign g_lookup_valid = probe_valid_q & probe_g_q;
   assign s1_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
       step_s1_cache_fill;
   assign g_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
       step_g_cache_fill;
 
-  assign g_fill_data.ppn = step_g_cache_ppn;
-  assign g_fill_data.leaf = step_g_cache_perm.r;
-  assign g_fill_data.d = step_g_cache_perm.d;
-  assign g_fill_data.g = step_g_cache_perm.g;
-  assign g_fill_data.x = step_g_cache_perm.x;
-  assign g_fill_data.w = step_g_cache_perm.w;
-
   always_comb begin
-    g_cache_hit_perm.d = g_cache_hit_data.d;
-    g_cache_hit_perm.a = g_cache_hit_data.leaf;
-    g_cache_hit_perm.g = g_cache_hit_data.g;
-    g_cache_hit_perm.u = g_cache_hit_data.leaf;
-    g_cache_hit_perm.x = g_cache_hit_data.x;
-    g_cache_hit_perm.w = g_cache_hit_data.w;
-    g_cache_hit_perm.r = g_cache_hit_data.leaf;
-  end
-
-  // Fill register. A walk-cache fill is written one cycle after its event, so
-  // the read return and the PTE checks never reach the caches' valid bits and
-  // clock-gate enables in one cycle. The fill keeps its epoch and is dropped by
-  // a bump in its write cycle. An eviction of its context index in that cycle
-  // also drops it, because the index may then name another context.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_fill_q <= 1'b0;
-      g_fill_q  <= 1'b0;
-    end else begin
-      s1_fill_q <= s1_fill_valid;
-      g_fill_q  <= g_fill_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_fill_valid || g_fill_valid) begin
-      fill_ctx_q   <= event_ctx;
-      fill_epoch_q <= walk_pos_q[event_walk].epoch;
-    end
-    if (s1_fill_valid) begin
-      s1_fill_level_q <= step_s1_cache_level;
-      s1_fill_page_q  <= s1_cache_page;
-      s1_fill_ppn_q   <= step_s1_cache_ppn;
-    end
-    if (g_fill_valid) begin
-      g_fill_level_q <= step_g_cache_level;
-      g_fill_page_q  <= walk_pos_q[event_walk].gpa;
-      g_fill_data_q  <= g_fill_data;
-    end
-  end
-
-  assign fill_current = (fill_epoch_q == epoch_q) & !sd_walker_bump &
-      !(ctx_evict_valid & (ctx_evict_idx == fill_ctx_q));
-  assign s1_fill_write = s1_fill_q & fill_current;
-  assign g_fill_write = g_fill_q & fill_current;
-
-  cpt_walk_cache #(
-      .ENTRIES  (WALK_CACHE_ENTRIES),
-      .DATA_W   (PPN_W),
-      .MIN_LEVEL(1)
-  ) u_s1_cache (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .walker_wc_lookup_valid(s1_lookup_valid),
-      .walker_wc_lookup_ctx  (probe_s1_ctx_q),
-      .walker_wc_lookup_page (probe_s1_page_q),
-      .wc_walker_hit         (s1_cache_hit),
-      .wc_walker_hit_level   (s1_cache_hit_level),
-      .wc_walker_hit_data    (s1_cache_hit_ppn),
-      .walker_wc_fill_valid  (s1_fill_write),
-      .walker_wc_fill_ctx    (fill_ctx_q),
-      .walker_wc_fill_level  (s1_fill_level_q),
-      .walker_wc_fill_page   (s1_fill_page_q),
-      .walker_wc_fill_data   (s1_fill_ppn_q),
-      .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
-      .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
-      .ctx_evict_valid       (ctx_evict_valid),
-      .ctx_evict_idx         (ctx_evict_idx)
-  );
-
-  cpt_walk_cache #(
-      .ENTRIES  (WALK_CACHE_ENTRIES),
-      .DATA_W   (G_CACHE_W),
-      .MIN_LEVEL(0)
-  ) u_g_cache (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .walker_wc_lookup_valid(g_lookup_valid),
-      .walker_wc_lookup_ctx  (probe_g_ctx_q),
-      .walker_wc_lookup_page (probe_gpa_q),
-      .wc_walker_hit         (g_cache_hit),
-      .wc_walker_hit_level   (g_cache_hit_level),
-      .wc_walker_hit_data    (g_cache_hit_data),
-      .walker_wc_fill_valid  (g_fill_write),
-      .walker_wc_fill_ctx    (fill_ctx_q),
-      .walker_wc_fill_level  (g_fill_level_q),
-      .walker_wc_fill_page   (g_fill_page_q),
-      .walker_wc_fill_data   (g_fill_data_q),
-      .sd_wc_inv_valid       (sd_walker_wc_inv_valid),
-      .sd_wc_inv_ctx         (sd_walker_wc_inv_ctx),
-      .ctx_evict_valid       (ctx_evict_valid),
-      .ctx_evict_idx         (ctx_evict_idx)
-  );
-
-  // Probe pipeline. The event writes the slot's new position and registers the
-  // probe with both keys, the caches compare in the next cycle, and the hit is
-  // applied one cycle after that. The slot waits in
-  // WALK_PROBE throughout, so no event writes its position meanwhile. A
-  // stage-1 hit skips the G-stage translation that was also probed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      probe_valid_q <= 1'b0;
-      apply_valid_q <= 1'b0;
-    end else begin
-      probe_valid_q <= event_probe;
-      apply_valid_q <= probe_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    // Each cache has its own copy of the context index, which halves the load
-    // on the compare's first net
-    if (event_probe && step_probe_s1) begin
-      probe_s1_ctx_q  <= event_ctx;
-      probe_s1_page_q <= s1_cache_page;
-    end
-    if (event_probe && step_probe_g) begin
-      probe_g_ctx_q <= event_ctx;
-      probe_gpa_q   <= step_gpa;
-    end
-    if (event_probe) begin
-      probe_s1_q   <= step_probe_s1;
-      probe_g_q    <= step_probe_g;
-      probe_walk_q <= event_onehot;
-    end
-    if (probe_valid_q) begin
-      apply_s1_q   <= probe_s1_q;
-      apply_g_q    <= probe_g_q;
-      apply_walk_q <= probe_walk_q;
-    end
-  end
-
-  // Walk fields of the applied probe
-  always_comb begin
-    apply_key = '0;
-    apply_pos = '0;
     for (int w = 0; w < NUM_WALKS; w++) begin
-      apply_key = apply_key | (walk_key_q[w] & {$bits(walk_key_t) {apply_walk_q[w]}});
-      apply_pos = apply_pos | (walk_pos_q[w] & {$bits(walk_pos_t) {apply_walk_q[w]}});
+      walk_page[w] = walk_key_q[w].page;
+      walk_gpa[w] = walk_pos_q[w].gpa;
+      walk_s1_level[w] = walk_pos_q[w].s1_level;
+      walk_g_level[w] = walk_pos_q[w].g_level;
     end
   end
 
-  // Hit applied
-  assign probe_s1_hit = apply_valid_q & apply_s1_q & s1_cache_hit;
-  assign probe_g_hit = apply_valid_q & apply_g_q & g_cache_hit;
-  assign probe_g_leaf = g_cache_hit_data.leaf;
-  assign probe_next_level = probe_s1_hit ? s1_cache_hit_level - 1'b1 : g_cache_hit_level - 1'b1;
+  cpt_walk_probe u_probe (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .walker_probe_valid      (event_probe),
+      .walker_probe_s1         (step_probe_s1),
+      .walker_probe_g          (step_probe_g),
+      .walker_probe_walk       (event_onehot),
+      .walker_probe_ctx        (event_ctx),
+      .walker_probe_s1_page    (s1_cache_page),
+      .walker_probe_gpa        (step_gpa),
+      .walker_s1_fill_valid    (s1_fill_valid),
+      .walker_g_fill_valid     (g_fill_valid),
+      .walker_fill_ctx         (event_ctx),
+      .walker_fill_epoch       (walk_pos_q[event_walk].epoch),
+      .walker_s1_fill_level    (step_s1_cache_level),
+      .walker_s1_fill_page     (s1_cache_page),
+      .walker_s1_fill_ppn      (step_s1_cache_ppn),
+      .walker_g_fill_level     (step_g_cache_level),
+      .walker_g_fill_page      (walk_pos_q[event_walk].gpa),
+      .walker_g_fill_ppn       (step_g_cache_ppn),
+      .walker_g_fill_perm      (step_g_cache_perm),
+      .walk_page               (walk_page),
+      .walk_gpa                (walk_gpa),
+      .walk_s1_level           (walk_s1_level),
+      .walk_g_level            (walk_g_level),
+      .probe_walker_apply_valid(apply_valid_q),
+      .probe_walker_apply_walk (apply_walk_q),
+      .probe_walker_s1_hit     (probe_s1_hit),
+      .probe_walker_g_hit      (probe_g_hit),
+      .probe_walker_replay     (probe_replay),
+      .probe_walker_pte_addr   (probe_step.pte_addr),
+      .probe_walker_s1_level   (probe_step.s1_level),
+      .probe_walker_g_level    (probe_step.g_level),
+      .walker_epoch            (epoch_q),
+      .sd_walker_bump          (sd_walker_bump),
+      .sd_walker_wc_inv_valid  (sd_walker_wc_inv_valid),
+      .sd_walker_wc_inv_ctx    (sd_walker_wc_inv_ctx),
+      .ctx_evict_valid         (ctx_evict_valid),
+      .ctx_evict_idx           (ctx_evict_idx)
+  );
 
-  // A miss leaves the step fields alone, so the defaults serve the hits only.
-  // A G-stage probe always comes with g_active set.
-  always_comb begin
-    probe_step.pte_addr = {s1_cache_hit_ppn, apply_key.page[probe_next_level*9+:9], 3'b000};
-    probe_step.g_active = !probe_s1_hit;
-    probe_step.s1_level = apply_pos.s1_level;
-    probe_step.g_level = apply_pos.g_level;
-    probe_state = WALK_ISSUE;
-    if (probe_s1_hit) begin
-      probe_step.s1_level = probe_next_level;
-    end else if (probe_g_hit && probe_g_leaf) begin
-      probe_state = WALK_REPLAY;
-      probe_step.g_level = g_cache_hit_level;
-      probe_step.pte_addr = PA_W'({g_cache_hit_data.ppn, g_cache_hit_perm});
-    end else if (probe_g_hit) begin
-      probe_step.g_level  = probe_next_level;
-      probe_step.pte_addr = {g_cache_hit_data.ppn, apply_pos.gpa[probe_next_level*9+:9], 3'b000};
-    end
-  end
+  assign probe_step.g_active = !probe_s1_hit;
 
   // A mark, also one that arrives in this cycle, turns an answer or a PTE
   // return into a restart. A start event clears it, since the walk has read
@@ -695,7 +519,7 @@ module cpt_page_walker
         walk_state_d[w] = WALK_WAIT;
       end
       if (apply_valid_q && apply_walk_q[w]) begin
-        walk_state_d[w] = probe_state;
+        walk_state_d[w] = probe_replay ? WALK_REPLAY : WALK_ISSUE;
       end
       if (event_onehot[w]) begin
         if (event_start) begin

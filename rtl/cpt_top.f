@@ -14,6 +14,7 @@ rtl/cpt_page_tlb.sv
 rtl/cpt_walk_cache.sv
 rtl/cpt_fill_queue.sv
 rtl/cpt_walk_step.sv
+rtl/cpt_walk_probe.sv
 rtl/cpt_page_walker.sv
 rtl/cpt_axi_read.sv
 rtl/cpt_range_walker.sv

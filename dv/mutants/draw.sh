@@ -26,7 +26,7 @@ test=${3:-}
 case $unit in
   lookup) names=(cpt_lookup cpt_context_table) ;;
   page_tlb) names=(cpt_page_tlb cpt_page_tlb_inv cpt_page_tlb_inv_match cpt_giga_array) ;;
-  page_walker) names=(cpt_page_walker cpt_walk_step cpt_fill_queue) ;;
+  page_walker) names=(cpt_page_walker cpt_walk_step cpt_walk_probe cpt_fill_queue) ;;
   range_tlb) names=(cpt_range_tlb cpt_plru_tree) ;;
   ring_node) names=(cpt_ring_node cpt_regs) ;;
   *) names=("cpt_$unit") ;;

@@ -2,6 +2,7 @@ rtl/cpt_pkg.sv
 rtl/cpt_clock_gate.sv
 rtl/cpt_walk_cache.sv
 rtl/cpt_walk_step.sv
+rtl/cpt_walk_probe.sv
 rtl/cpt_fill_queue.sv
 rtl/cpt_page_walker.sv
 rtl/cpt_axi_read.sv

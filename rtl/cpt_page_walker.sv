@@ -366,17 +366,17 @@ module cpt_page_walker
 
   // Walk caches, tagged by the walk's current context. Stage-1 entries of
   // nested walks hold host tables behind a G-stage translation, so they are
-  // kept apart from VS entries of the same context by the top page bit, which
-  // a VA page never sets.
+  // kept apart from VS entries of the same context by a marker bit just above
+  // the 36-bit VPN.
   assign event_ctx_valid = ctx_cur_valid[event_virt];
   assign event_ctx = ctx_cur_idx[event_virt];
   assign event_current = (walk_pos_q[event_walk].epoch == epoch_q) & !sd_walker_bump;
   assign event_continue = event_valid & step_issue & !restart;
   assign event_probe = event_continue & event_ctx_valid & (step_probe_s1 | step_probe_g);
 
-  assign s1_cache_page = {
-    walk_key_q[event_walk].xlate == XLATE_VSG, walk_key_q[event_walk].page[PN_W-2:0]
-  };
+  assign s1_cache_page = PN_W'({
+    walk_key_q[event_walk].xlate == XLATE_VSG, walk_key_q[event_walk].page[VPN_W-1:0]
+  });
   assign s1_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &
       step_s1_cache_fill;
   assign g_fill_valid = event_valid & !event_start & event_current & event_ctx_valid &

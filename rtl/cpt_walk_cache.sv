@@ -1,20 +1,24 @@
 // Walk cache
 //
-// A small fully associative cache of page-walk steps, kept in flops. An entry
-// holds a context index, a level and the page-number bits from 9*level upward,
-// with the payload the walker stored for that step. A lookup returns the
-// deepest matching level one cycle later, and among matches at that level the
-// lowest index, because a fill takes a free entry or the tree-PLRU victim
-// without looking for a copy of its step. Shootdowns and context evictions
-// clear entries by context index in one cycle.
+// A small fully associative cache of page-walk steps, kept in flops. Every
+// entry belongs to one level, fixed by its index, and holds a context index,
+// the page-number bits from 9*level upward and the payload the walker stored
+// for that step. Deeper levels sit at lower indices, so the lowest matching
+// index is the deepest match, and the lookup returns it one cycle later. A fill
+// takes a free entry of its level, or the tree-PLRU victim among them, without
+// looking for a copy of its step. Shootdowns and context evictions clear
+// entries by context index in one cycle.
 
 module cpt_walk_cache
   import cpt_pkg::*;
 #(
     parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
-    parameter int unsigned DATA_W  = PPN_W,
-    // Shallowest level that a fill can have; page bits below it are not kept
-    parameter int unsigned MIN_LEVEL = 0
+    parameter int unsigned DATA_W = PPN_W,
+    // Shallowest level that a fill can have. Each level has a quarter of the
+    // entries, and this level also takes the quarters of the levels below it.
+    parameter int unsigned MIN_LEVEL = 0,
+    // Page-number bits that can be set; the stage-1 cache has 36 and a marker
+    parameter int unsigned PAGE_W = PN_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,7 +26,10 @@ module cpt_walk_cache
     // Lookup
     input  logic               walker_wc_lookup_valid,
     input  logic [  CTX_W-1:0] walker_wc_lookup_ctx,
+    // Bits above PAGE_W are always clear
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [   PN_W-1:0] walker_wc_lookup_page,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               wc_walker_hit,
     output logic [LEVEL_W-1:0] wc_walker_hit_level,
     output logic [ DATA_W-1:0] wc_walker_hit_data,
@@ -31,7 +38,7 @@ module cpt_walk_cache
     input logic               walker_wc_fill_valid,
     input logic [  CTX_W-1:0] walker_wc_fill_ctx,
     input logic [LEVEL_W-1:0] walker_wc_fill_level,
-    // Bits below the shallowest level's prefix are not stored
+    // Bits below the level's prefix and above PAGE_W are not stored
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [   PN_W-1:0] walker_wc_fill_page,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -48,46 +55,31 @@ module cpt_walk_cache
 
   localparam int unsigned INDEX_W = $clog2(ENTRIES);
   localparam int unsigned LEVEL_BITS = 9;
-  localparam int unsigned PAGE_LOW = LEVEL_BITS * MIN_LEVEL;
   localparam int unsigned NODES = ENTRIES - 1;
+  localparam int unsigned QUARTER = ENTRIES / LEVELS;
+  localparam int unsigned DEEPEST_ENTRIES = QUARTER * (MIN_LEVEL + 1);
 
-  if (ENTRIES != (1 << INDEX_W) || ENTRIES < 2) begin : g_entries_check
-    $error("cpt_walk_cache: ENTRIES must be a power of two, at least 2");
+  if (ENTRIES != (1 << INDEX_W) || ENTRIES < 2 * LEVELS) begin : g_entries_check
+    $error("cpt_walk_cache: ENTRIES must be a power of two, at least 8");
+  end
+
+  // Every level's group must be a power of two for its PLRU subtree
+  if (MIN_LEVEL > 1) begin : g_level_check
+    $error("cpt_walk_cache: MIN_LEVEL must be 0 or 1");
   end
 
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [LEVEL_W-1:0] level;
-    logic [PN_W-1:0]    page;
+    logic [PAGE_W-1:0]  page;
     logic [DATA_W-1:0]  data;
   } entry_t;
-
-  typedef struct packed {
-    logic [CTX_W-1:0]         ctx;
-    logic [LEVEL_W-1:0]       level;
-    logic [PN_W-1:PAGE_LOW]   tag;
-    logic [DATA_W-1:0]        data;
-  } stored_t;
 
   typedef struct packed {
     logic [INDEX_W-1:0] index;
     logic [LEVEL_W-1:0] level;
     logic [DATA_W-1:0]  data;
   } hit_pick_t;
-
-  // Page-number bits that take part in the compare of a level
-  function automatic logic [PN_W-1:0] prefix_mask(input logic [LEVEL_W-1:0] level);
-    logic [PN_W-1:0] mask;
-    for (int b = 0; b < PN_W; b++) begin
-      mask[b] = (b / LEVEL_BITS) >= int'(level);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic prefix_equal(input logic [PN_W-1:0] stored, input logic [PN_W-1:0] page,
-                                        input logic [LEVEL_W-1:0] level);
-    return ((stored ^ page) & prefix_mask(level)) == '0;
-  endfunction
 
   // Lowest set bit as a one-hot vector, by a prefix OR of log depth
   function automatic logic [ENTRIES-1:0] lowest_one(input logic [ENTRIES-1:0] bits);
@@ -100,7 +92,7 @@ module cpt_walk_cache
   endfunction
 
   function automatic logic [NODES-1:0] touch(input logic [NODES-1:0] tree,
-                                              input logic [INDEX_W-1:0] index);
+                                             input logic [INDEX_W-1:0] index);
     logic [NODES-1:0] touched;
     int unsigned node;
     touched = tree;
@@ -121,20 +113,35 @@ module cpt_walk_cache
     return index;
   endfunction
 
-  // Entries
+  // Level of an entry, fixed by its index
+  function automatic int unsigned entry_level(input int unsigned index);
+    return (index < DEEPEST_ENTRIES) ? MIN_LEVEL : index / QUARTER;
+  endfunction
+
+  // First entry and size of a level's group
+  function automatic int unsigned group_base(input int unsigned level);
+    return (level == MIN_LEVEL) ? 0 : QUARTER * level;
+  endfunction
+
+  function automatic int unsigned group_size(input int unsigned level);
+    return (level == MIN_LEVEL) ? DEEPEST_ENTRIES : QUARTER;
+  endfunction
+
+  // Entries. Each stores only the tag bits of its own level, and the page
+  // below the tag reads as zero.
   logic   [ENTRIES-1:0] valid_q;
   entry_t [ENTRIES-1:0] entry;
   logic   [ENTRIES-1:0] fill_set;
-  stored_t              fill_entry;
-
-  assign fill_entry.ctx   = walker_wc_fill_ctx;
-  assign fill_entry.level = walker_wc_fill_level;
-  assign fill_entry.tag   = walker_wc_fill_page[PN_W-1:PAGE_LOW];
-  assign fill_entry.data  = walker_wc_fill_data;
+  logic   [ENTRIES-1:0] lookup_match;
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    logic   entry_clk;
-    stored_t entry_q;
+    localparam int unsigned LEVEL = entry_level(i);
+    localparam int unsigned TAG_LOW = LEVEL_BITS * LEVEL;
+
+    logic                    entry_clk;
+    logic [       CTX_W-1:0] ctx_q;
+    logic [PAGE_W-1:TAG_LOW] tag_q;
+    logic [      DATA_W-1:0] data_q;
 
     cpt_clock_gate u_entry_gate (
         .clk      (clk),
@@ -143,16 +150,21 @@ module cpt_walk_cache
     );
 
     always_ff @(posedge entry_clk) begin
-      entry_q <= fill_entry;
+      ctx_q  <= walker_wc_fill_ctx;
+      tag_q  <= walker_wc_fill_page[PAGE_W-1:TAG_LOW];
+      data_q <= walker_wc_fill_data;
     end
 
     always_comb begin
       entry[i] = '0;
-      entry[i].ctx = entry_q.ctx;
-      entry[i].level = entry_q.level;
-      entry[i].page[PN_W-1:PAGE_LOW] = entry_q.tag;
-      entry[i].data = entry_q.data;
+      entry[i].ctx = ctx_q;
+      entry[i].level = LEVEL_W'(LEVEL);
+      entry[i].page[PAGE_W-1:TAG_LOW] = tag_q;
+      entry[i].data = data_q;
     end
+
+    assign lookup_match[i] = valid_q[i] && (ctx_q == walker_wc_lookup_ctx) &&
+        (tag_q == walker_wc_lookup_page[PAGE_W-1:TAG_LOW]);
   end
 
   // Clears by context, first per context and then looked up by each entry
@@ -169,72 +181,25 @@ module cpt_walk_cache
     end
   end
 
-  // Lookup compare. Every match has the lookup's context, so a clear of that
-  // context in this cycle removes all of them: it only gates the hit, which
-  // keeps the clear inputs off the compare and pick. The walker then never
-  // starts from a step that a shootdown in the same cycle removed. The pick
-  // register loads on a lookup alone.
-  logic [ENTRIES-1:0] lookup_match;
-  logic               lookup_cleared;
-
-  always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      lookup_match[i] = valid_q[i] && (entry[i].ctx == walker_wc_lookup_ctx) &&
-          prefix_equal(entry[i].page, walker_wc_lookup_page, entry[i].level);
-    end
-  end
+  // Lookup. Every match has the lookup's context, so a clear of that context
+  // in this cycle removes all of them: it only gates the hit, which keeps the
+  // clear inputs off the compare and pick. The walker then never starts from a
+  // step that a shootdown in the same cycle removed. The pick register loads
+  // on a lookup alone. The lowest matching index is the deepest level, and
+  // among copies of a step the lowest index.
+  logic                    lookup_cleared;
+  logic      [ENTRIES-1:0] lookup_select;
+  logic                    lookup_hit;
+  hit_pick_t               lookup_pick;
 
   assign lookup_cleared = clear_ctx[walker_wc_lookup_ctx];
-
-  // Pick: the deepest level with a match, then the lowest index at that level.
-  // The matches of the picked level then go through one lowest-one search.
-  // The level vectors depend on stored levels only, so they settle while the
-  // compares run.
-  logic      [ LEVELS-1:0][ENTRIES-1:0] entry_at_level;
-  logic      [ LEVELS-1:0]              level_match;
-  logic      [ LEVELS-1:0]              level_pick;
-  logic      [ LEVELS-1:0]              deeper_match;
-  logic      [ENTRIES-1:0]              lookup_select;
-  logic                                 lookup_hit;
-  hit_pick_t                            lookup_pick;
-
-  always_comb begin
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        entry_at_level[level][i] = entry[i].level == LEVEL_W'(level);
-      end
-      level_match[level] = |(lookup_match & entry_at_level[level]);
-    end
-  end
-
-  always_comb begin
-    logic seen;
-    seen = 1'b0;
-    for (int level = 0; level < LEVELS; level++) begin
-      deeper_match[level] = seen;
-      seen = seen | level_match[level];
-    end
-  end
-
-  assign level_pick = level_match & ~deeper_match;
-
-  always_comb begin
-    logic [ENTRIES-1:0] picked_level_match;
-    picked_level_match = '0;
-    for (int level = 0; level < LEVELS; level++) begin
-      picked_level_match = picked_level_match |
-          (lookup_match & entry_at_level[level] & {ENTRIES{level_pick[level]}});
-    end
-    lookup_select = lowest_one(picked_level_match);
-  end
+  assign lookup_select  = lowest_one(lookup_match);
 
   always_comb begin
     lookup_pick = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_pick.data = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
-    end
-    for (int level = 0; level < LEVELS; level++) begin
-      lookup_pick.level = lookup_pick.level | (LEVEL_W'(level) & {LEVEL_W{level_pick[level]}});
+      lookup_pick.data  = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
+      lookup_pick.level = lookup_pick.level | (entry[i].level & {LEVEL_W{lookup_select[i]}});
     end
     lookup_pick.index = encode(lookup_select);
   end
@@ -268,29 +233,22 @@ module cpt_walk_cache
   assign wc_walker_hit_level = hit_pick_q.level;
   assign wc_walker_hit_data  = hit_pick_q.data;
 
-  // Fill placement. A fill for a context that is being invalidated is dropped,
-  // because its walk may have read tables that the shootdown covers. A step
-  // that is already cached is written again to another entry, and lookups then
-  // take the copy with the lower index.
-  logic               fill_drop;
-  logic               fill_accept;
-  logic [ENTRIES-1:0] fill_target;
-  logic [INDEX_W-1:0] fill_index;
-  logic [INDEX_W-1:0] plru_victim;
+  // Fill placement, within the fill's level. A fill for a context that is
+  // being invalidated is dropped, because its walk may have read tables that
+  // the shootdown covers. A step that is already cached is written again to
+  // another entry, and lookups then take the copy with the lower index.
+  logic                            fill_drop;
+  logic                            fill_accept;
+  logic [ LEVELS-1:0][ENTRIES-1:0] level_target;
+  logic [ENTRIES-1:0]              fill_target;
+  logic [INDEX_W-1:0]              fill_index;
 
-  assign fill_drop   = sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx];
+  assign fill_drop = sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx];
   assign fill_accept = walker_wc_fill_valid && !fill_drop;
-
-  always_comb begin
-    if (&valid_q) begin
-      fill_target = ENTRIES'(1) << plru_victim;
-    end else begin
-      fill_target = lowest_one(~valid_q);
-    end
-  end
+  assign fill_target = level_target[walker_wc_fill_level];
 
   assign fill_index = encode(fill_target);
-  assign fill_set   = fill_accept ? fill_target : '0;
+  assign fill_set = fill_accept ? fill_target : '0;
 
   // Replacement: tree PLRU, one bit per internal node. A touched entry turns
   // every node on its path away from itself. A hit touches the tree from the
@@ -299,22 +257,47 @@ module cpt_walk_cache
   // hit, which keeps the late fill strobe off the tree. The victim is taken
   // from the tree with the waiting touch applied, so the order of touches is
   // the same as if each fill touched at once, after the hit of its own cycle.
-  logic [NODES-1:0]   tree_q;
-  logic [NODES-1:0]   tree_seen;
-  logic [NODES-1:0]   tree_d;
+  logic [  NODES-1:0] tree_q;
+  logic [  NODES-1:0] tree_seen;
+  logic [  NODES-1:0] tree_d;
   logic               touch_valid_q;
   logic [INDEX_W-1:0] touch_index_q;
 
   assign tree_seen = touch_valid_q ? touch(tree_q, touch_index_q) : tree_q;
   assign tree_d    = hit_q ? touch(tree_seen, hit_pick_q.index) : tree_seen;
 
+  // Each level's group is one subtree of the tree, so its victim follows the
+  // tree down from the subtree's root. The free entries and the victims of all
+  // levels are ready before the fill's level selects one.
   always_comb begin
-    int unsigned node;
-    node = 0;
-    plru_victim = '0;
-    for (int level = 0; level < INDEX_W; level++) begin
-      plru_victim[INDEX_W-1-level] = tree_seen[node];
-      node = 2 * node + 1 + int'(tree_seen[node]);
+    level_target = '0;
+    for (int level = int'(MIN_LEVEL); level < LEVELS; level++) begin
+      logic        [ENTRIES-1:0] group;
+      logic        [INDEX_W-1:0] base;
+      logic        [INDEX_W-1:0] victim;
+      int unsigned               top_depth;
+      int unsigned               node;
+      group = '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        group[i] = entry_level(i) == level;
+      end
+      base = INDEX_W'(group_base(level));
+      top_depth = INDEX_W - $clog2(group_size(level));
+      node = 0;
+      victim = base;
+      for (int depth = 0; depth < INDEX_W; depth++) begin
+        if (depth < top_depth) begin
+          node = 2 * node + 1 + int'(base[INDEX_W-1-depth]);
+        end else begin
+          victim[INDEX_W-1-depth] = tree_seen[node];
+          node = 2 * node + 1 + int'(tree_seen[node]);
+        end
+      end
+      if ((group & ~valid_q) != '0) begin
+        level_target[level] = lowest_one(group & ~valid_q);
+      end else begin
+        level_target[level] = ENTRIES'(1) << victim;
+      end
     end
   end
 

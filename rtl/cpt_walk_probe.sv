@@ -209,7 +209,8 @@ module cpt_walk_probe
   cpt_walk_cache #(
       .ENTRIES  (WALK_CACHE_ENTRIES),
       .DATA_W   (PPN_W),
-      .MIN_LEVEL(1)
+      .MIN_LEVEL(1),
+      .PAGE_W   (VPN_W + 1)
   ) u_s1_cache (
       .clk                   (clk),
       .rst_n                 (rst_n),

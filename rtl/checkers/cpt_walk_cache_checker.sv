@@ -8,8 +8,9 @@ module cpt_walk_cache_checker
   import cpt_pkg::*;
 #(
     parameter int unsigned ENTRIES = WALK_CACHE_ENTRIES,
-    parameter int unsigned DATA_W  = PPN_W,
-    parameter int unsigned MIN_LEVEL = 0
+    parameter int unsigned DATA_W = PPN_W,
+    parameter int unsigned MIN_LEVEL = 0,
+    parameter int unsigned PAGE_W = PN_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,7 @@ module cpt_walk_cache_checker
     input logic [ENTRIES-1:0] valid_q,
     input logic [ENTRIES-1:0] fill_set,
     input logic [ENTRIES-1:0] lookup_select,
-    input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PN_W+DATA_W-1:0] entry
+    input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PAGE_W+DATA_W-1:0] entry
 );
 
   localparam int unsigned LEVEL_BITS = 9;
@@ -42,13 +43,23 @@ module cpt_walk_cache_checker
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [LEVEL_W-1:0] level;
-    logic [PN_W-1:0]    page;
+    logic [PAGE_W-1:0]  page;
     logic [DATA_W-1:0]  data;
   } entry_t;
 
   entry_t [ENTRIES-1:0] stored;
 
   assign stored = entry;
+
+  // Stored pages widened to the lookup page
+  logic [ENTRIES-1:0][PN_W-1:0] wide_page;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      wide_page[i] = '0;
+      wide_page[i][PAGE_W-1:0] = stored[i].page;
+    end
+  end
 
   function automatic logic same_prefix(input logic [PN_W-1:0] stored_page,
                                        input logic [PN_W-1:0] page,
@@ -73,7 +84,7 @@ module cpt_walk_cache_checker
       cleared = (sd_wc_inv_valid && sd_wc_inv_ctx[stored[i].ctx]) ||
           (ctx_evict_valid && (stored[i].ctx == ctx_evict_idx));
       in_place[i] = valid_q[i] && !cleared && (stored[i].ctx == walker_wc_lookup_ctx) &&
-          same_prefix(stored[i].page, walker_wc_lookup_page, stored[i].level);
+          same_prefix(wide_page[i], walker_wc_lookup_page, stored[i].level);
     end
     expect_hit    = 1'b0;
     expect_select = '0;
@@ -154,10 +165,37 @@ module cpt_walk_cache_checker
       (fill_set != '0) == (walker_wc_fill_valid && !fill_drop))
   else $fatal(1, "fill written or dropped wrongly");
 
-  // A valid entry is replaced only when none is free
+  // A fill goes to an entry of its own level, and replaces a valid one only
+  // when that level has none free. Deeper levels sit at lower indices.
+  logic [ENTRIES-1:0] fill_level_group;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      fill_level_group[i] = stored[i].level == walker_wc_fill_level;
+    end
+  end
+
+  a_fill_own_level :
+  assert property (@(posedge clk) disable iff (!rst_n) (fill_set & ~fill_level_group) == '0)
+  else $fatal(1, "fill written to an entry of another level");
+
   a_fill_free_first :
-  assert property (@(posedge clk) disable iff (!rst_n) (fill_set & valid_q) != '0 |-> &valid_q)
-  else $fatal(1, "valid entry replaced while one is free");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fill_set & valid_q) != '0 |-> (valid_q | ~fill_level_group) == '1)
+  else $fatal(1, "valid entry replaced while one of its level is free");
+
+  for (genvar i = 1; i < ENTRIES; i++) begin : g_order
+    a_level_order :
+    assert property (@(posedge clk) disable iff (!rst_n) stored[i].level >= stored[i-1].level)
+    else $fatal(1, "a deeper level above a shallower one");
+  end
+
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_tag
+    a_tag_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (wide_page[i] & ((PN_W'(1) << (LEVEL_BITS * stored[i].level)) - PN_W'(1))) == '0)
+    else $fatal(1, "page bits below an entry's level stored");
+  end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_fill_valid :
@@ -181,5 +219,6 @@ endmodule
 bind cpt_walk_cache cpt_walk_cache_checker #(
     .ENTRIES  (ENTRIES),
     .DATA_W   (DATA_W),
-    .MIN_LEVEL(MIN_LEVEL)
+    .MIN_LEVEL(MIN_LEVEL),
+    .PAGE_W   (PAGE_W)
 ) u_walk_cache_checker (.*);

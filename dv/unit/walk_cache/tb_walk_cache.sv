@@ -85,6 +85,40 @@ module tb_walk_cache;
       .ctx_evict_idx         (ctx_evict_idx)
   );
 
+  // The stage-1 layout (levels 1 to 3, 36 page bits and the marker) sees the
+  // same traffic without level-0 fills. Its bound checker compares every hit
+  // with its own entries, and the model does not follow its placement.
+  localparam logic [PN_W-1:0] S1_PAGE_MASK = (PN_W'(1) << (VPN_W + 1)) - PN_W'(1);
+
+  logic               s1_layout_hit;
+  logic [LEVEL_W-1:0] s1_layout_hit_level;
+  logic [  PPN_W-1:0] s1_layout_hit_data;
+
+  cpt_walk_cache #(
+      .ENTRIES  (ENTRIES),
+      .DATA_W   (PPN_W),
+      .MIN_LEVEL(1),
+      .PAGE_W   (VPN_W + 1)
+  ) dut_s1_layout (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .walker_wc_lookup_valid(walker_wc_lookup_valid),
+      .walker_wc_lookup_ctx  (walker_wc_lookup_ctx),
+      .walker_wc_lookup_page (walker_wc_lookup_page & S1_PAGE_MASK),
+      .wc_walker_hit         (s1_layout_hit),
+      .wc_walker_hit_level   (s1_layout_hit_level),
+      .wc_walker_hit_data    (s1_layout_hit_data),
+      .walker_wc_fill_valid  (walker_wc_fill_valid && (walker_wc_fill_level != '0)),
+      .walker_wc_fill_ctx    (walker_wc_fill_ctx),
+      .walker_wc_fill_level  (walker_wc_fill_level),
+      .walker_wc_fill_page   (walker_wc_fill_page & S1_PAGE_MASK),
+      .walker_wc_fill_data   (walker_wc_fill_data[PPN_W-1:0]),
+      .sd_wc_inv_valid       (sd_wc_inv_valid),
+      .sd_wc_inv_ctx         (sd_wc_inv_ctx),
+      .ctx_evict_valid       (ctx_evict_valid),
+      .ctx_evict_idx         (ctx_evict_idx)
+  );
+
   initial clk = 1'b0;
   always #5 clk = !clk;
 
@@ -138,6 +172,8 @@ module tb_walk_cache;
   int unsigned                count_hidden_by_clear;
   int unsigned                count_fill_on_hit;
   int unsigned                count_reset;
+  int unsigned                count_s1_layout_hit   [ LEVELS];
+  int unsigned                count_s1_layout_full;
 
   function automatic void model_reset();
     for (int i = 0; i < ENTRIES; i++) begin
@@ -160,21 +196,28 @@ module tb_walk_cache;
     end
   endfunction
 
-  function automatic int unsigned model_plru_victim();
+  // The walk starts at the subtree of the level's quarter
+  function automatic int unsigned model_plru_victim(input logic [LEVEL_W-1:0] group);
     int unsigned prefix;
-    prefix = 0;
-    for (int level = 0; level < INDEX_W; level++) begin
+    prefix = int'(group);
+    for (int level = 2; level < INDEX_W; level++) begin
       prefix = 2 * prefix + (model_side[level][prefix] ? 0 : 1);
     end
     return prefix;
   endfunction
 
-  // Entry that the next fill takes: the lowest free one, else the victim
-  function automatic int unsigned model_slot();
+  // Entries of a level: a quarter each, deepest level at the lowest indices
+  function automatic logic model_in_group(input int unsigned i, input logic [LEVEL_W-1:0] level);
+    return i / (ENTRIES / LEVELS) == int'(level);
+  endfunction
+
+  // Entry that the next fill takes: the lowest free one of its level, else the
+  // victim of its level's subtree
+  function automatic int unsigned model_slot(input logic [LEVEL_W-1:0] level);
     for (int i = 0; i < ENTRIES; i++) begin
-      if (!model_entry[i].valid) return i;
+      if (model_in_group(i, level) && !model_entry[i].valid) return i;
     end
-    return model_plru_victim();
+    return model_plru_victim(level);
   endfunction
 
   function automatic logic model_prefix_match(
@@ -182,6 +225,13 @@ module tb_walk_cache;
     int unsigned shift;
     shift = 9 * int'(level);
     return (stored >> shift) == (page >> shift);
+  endfunction
+
+  // Page bits that an entry keeps: its level's prefix, zero below
+  function automatic logic [PN_W-1:0] model_tag(input model_entry_t stored);
+    int unsigned shift;
+    shift = 9 * int'(stored.level);
+    return (stored.page >> shift) << shift;
   endfunction
 
   function automatic logic model_holds_fill(input int unsigned i);
@@ -277,7 +327,7 @@ module tb_walk_cache;
 
     // Replacement: the registered hit, then the fill
     fill_accept = walker_wc_fill_valid && !(sd_wc_inv_valid && sd_wc_inv_ctx[walker_wc_fill_ctx]);
-    slot = model_slot();
+    slot = model_slot(walker_wc_fill_level);
     if (walker_wc_fill_valid && !fill_accept) count_fill_dropped++;
     if (model_hit_q) model_touch(model_index_q);
     if (fill_accept) model_touch(slot);
@@ -321,6 +371,8 @@ module tb_walk_cache;
       model_reset();
     end else begin
       model_cycle();
+      if (s1_layout_hit) count_s1_layout_hit[s1_layout_hit_level]++;
+      if (&dut_s1_layout.valid_q[7:0]) count_s1_layout_full++;
     end
   end
 
@@ -342,14 +394,16 @@ module tb_walk_cache;
         check_count++;
         if (dut_s1.entry[i].ctx !== model_entry[i].ctx ||
             dut_s1.entry[i].level !== model_entry[i].level ||
-            dut_s1.entry[i].page !== model_entry[i].page ||
-            dut_s1.entry[i].data !== model_entry[i].data[PPN_W-1:0]) begin
+            dut_s1.entry[i].page !== model_tag(
+                model_entry[i]
+            ) || dut_s1.entry[i].data !== model_entry[i].data[PPN_W-1:0]) begin
           fail($sformatf("stage-1 cache entry %0d holds %h", i, dut_s1.entry[i]));
         end
         if (dut_g.entry[i].ctx !== model_entry[i].ctx ||
             dut_g.entry[i].level !== model_entry[i].level ||
-            dut_g.entry[i].page !== model_entry[i].page ||
-            dut_g.entry[i].data !== model_entry[i].data) begin
+            dut_g.entry[i].page !== model_tag(
+                model_entry[i]
+            ) || dut_g.entry[i].data !== model_entry[i].data) begin
           fail($sformatf("G cache entry %0d holds %h", i, dut_g.entry[i]));
         end
       end
@@ -438,7 +492,7 @@ module tb_walk_cache;
     for (int level = LEVELS - 1; level >= 0; level--) begin
       fill(3'd1, LEVEL_W'(level), PAGE_A, make_data(10 + level));
     end
-    expect_valid(16'h000f, "four levels");
+    expect_valid(16'h1111, "four levels, each in its own quarter");
     expect_lookup(3'd1, PAGE_A, 1'b1, 2'd0, make_data(10), "full page");
     expect_lookup(3'd1, flip(PAGE_A, 0), 1'b1, 2'd1, make_data(11), "bit 0 differs");
     expect_lookup(3'd1, flip(PAGE_A, 8), 1'b1, 2'd1, make_data(11), "bit 8 differs");
@@ -456,7 +510,7 @@ module tb_walk_cache;
       fill(3'd3, LEVEL_W'(level), PAGE_A, make_data(20 + level));
     end
     expect_lookup(3'd3, PAGE_A, 1'b1, 2'd0, make_data(20), "deepest in entry 0");
-    expect_lookup(3'd3, flip(PAGE_A, 12), 1'b1, 2'd2, make_data(22), "level 2 in entry 2");
+    expect_lookup(3'd3, flip(PAGE_A, 12), 1'b1, 2'd2, make_data(22), "level 2 in entry 8");
     flush();
     fill(3'd3, 2'd3, PAGE_A, make_data(33));
     fill(3'd3, 2'd1, PAGE_A, make_data(31));
@@ -479,20 +533,20 @@ module tb_walk_cache;
     end
   endtask
 
-  // A second copy of a step takes its own entry, and the lookup picks the
-  // copy with the lower index whatever the order of the fills
+  // A second copy of a step takes its own entry of the same level, and the
+  // lookup picks the copy with the lower index whatever the order of the fills
   task automatic test_duplicate();
     int unsigned victim;
     data_t       expected;
     flush();
-    fill(3'd2, 2'd0, PAGE_A, make_data(49));
+    fill(3'd2, 2'd2, PAGE_A, make_data(49));
     fill(3'd1, 2'd2, PAGE_A, make_data(50));
     ctx_evict_valid = 1'b1;
     ctx_evict_idx   = 3'd2;
     tick();
     fill(3'd1, 2'd2, PAGE_A ^ 38'h3_ffff, make_data(51));
-    expect_valid(16'h0003, "copy in the freed entry");
-    check(dut_g.entry[0].page === (PAGE_A ^ 38'h3_ffff), "copy stores its own page");
+    expect_valid(16'h0300, "copy in the freed entry");
+    check(dut_g.entry[8].page === (PAGE_A & ~38'h3_ffff), "copy keeps its level's prefix only");
     expect_lookup(3'd1, PAGE_A, 1'b1, 2'd2, make_data(51), "newer copy at the lower index");
 
     // A deeper level still wins over the copies
@@ -500,56 +554,60 @@ module tb_walk_cache;
     expect_lookup(3'd1, PAGE_A, 1'b1, 2'd1, make_data(52), "level 1 over two copies");
     expect_lookup(3'd1, flip(PAGE_A, 12), 1'b1, 2'd2, make_data(51), "copies when level 1 misses");
 
-    // Other level, context and prefix are kept apart
+    // Other context and prefix are kept apart, and level 2 is now full
     fill(3'd2, 2'd2, PAGE_A, make_data(53));
     fill(3'd1, 2'd2, flip(PAGE_A, 18), make_data(54));
-    expect_valid(16'h001f, "other level, context and prefix");
+    expect_valid(16'h0f10, "other context and prefix");
     expect_lookup(3'd2, PAGE_A, 1'b1, 2'd2, make_data(53), "other context kept apart");
     expect_lookup(3'd1, flip(PAGE_A, 18), 1'b1, 2'd2, make_data(54), "other prefix kept apart");
 
-    // In a full cache a copy replaces the victim like any other fill
-    for (int i = 5; i < ENTRIES; i++) begin
-      fill(3'd5, 2'd0, PN_W'(i), make_data(60 + i));
-    end
-    expect_valid('1, "full");
-    victim   = model_plru_victim();
+    // In a full level a copy replaces that level's victim like any other
+    // fill, while the other levels keep their free entries
+    victim   = model_plru_victim(2'd2);
     expected = make_data(55);
+    check(victim >= 8 && victim < 12, "victim within level 2");
     fill(3'd1, 2'd2, PAGE_A ^ 38'h1ff, expected);
-    expect_valid('1, "still full");
+    expect_valid(16'h0f10, "level 2 still full, the others untouched");
     check(
         dut_s1.entry[victim].data === expected[PPN_W-1:0] && dut_g.entry[victim].data === expected,
         $sformatf("copy written to victim %0d", victim));
-    if (victim != 0) expected = make_data(51);
-    expect_lookup(3'd1, flip(PAGE_A, 12), 1'b1, 2'd2, expected, "lowest copy in a full cache");
+    if (victim != 8) expected = make_data(51);
+    expect_lookup(3'd1, flip(PAGE_A, 12), 1'b1, 2'd2, expected, "lowest copy in a full level");
+
+    // A fill of another level takes a free entry of its own
+    fill(3'd1, 2'd0, PAGE_A, make_data(56));
+    expect_valid(16'h0f11, "level 0 fill beside a full level 2");
   endtask
 
   function automatic logic [PN_W-1:0] ladder_page(input int unsigned i);
     return PN_W'(i + 1) << 12;
   endfunction
 
-  // After fills of 0 to 15 in order every node points at its lower half, and a
-  // hit on entry 0 sends the victim to 8. Each fill then turns the nodes on its
-  // path away from itself.
+  // After fills of entries 0 to 3 of level 0 in order every node of their
+  // subtree points at its lower half, and a hit on entry 0 sends the victim to
+  // 2. Each fill then turns the nodes on its path away from itself. Fills of
+  // other levels in between never move this subtree.
   task automatic test_plru_order();
     int unsigned expected[5];
     flush();
-    for (int i = 0; i < ENTRIES; i++) begin
+    for (int i = 0; i < ENTRIES / LEVELS; i++) begin
       fill(3'd2, 2'd0, ladder_page(i), make_data(70 + i));
       check(dut_g.valid_q[i] === 1'b1, "free entries taken in order");
     end
     expect_lookup(3'd2, ladder_page(0), 1'b1, 2'd0, make_data(70), "touch entry 0");
     // The hit touches the tree one cycle after the lookup
     tick();
-    expected = '{8, 4, 12, 2, 10};
+    expected = '{2, 1, 3, 0, 2};
     for (int n = 0; n < 5; n++) begin
       logic [PN_W-1:0] page;
       page = 38'h3_0000_0000 + PN_W'(n);
-      check(model_plru_victim() == expected[n], "model agrees with the hand order");
+      check(model_plru_victim(2'd0) == expected[n], "model agrees with the hand order");
       fill(3'd2, 2'd0, page, make_data(90 + n));
       check(dut_s1.entry[expected[n]].page === page && dut_g.entry[expected[n]].page === page,
             $sformatf("victim %0d", expected[n]));
       expect_lookup(3'd2, ladder_page(expected[n]), 1'b0, 2'd0, '0, "replaced step");
       expect_lookup(3'd2, page, 1'b1, 2'd0, make_data(90 + n), "new step");
+      fill(3'd2, 2'(1 + n % 3), page, make_data(95 + n));
     end
   endtask
 
@@ -557,23 +615,23 @@ module tb_walk_cache;
     localparam logic [NUM_CTX-1:0] INV_MASK = 8'b1010_0101;
     flush();
     for (int c = 0; c < NUM_CTX; c++) begin
-      fill(CTX_W'(c), 2'd1, PAGE_A, make_data(100 + c));
+      fill(CTX_W'(c), LEVEL_W'(c), PAGE_A, make_data(100 + c));
     end
     fill(3'd5, 2'd3, PAGE_A, make_data(108));
 
     // A vector without the valid strobe does nothing
     sd_wc_inv_ctx = '1;
     tick();
-    expect_valid(16'h01ff, "no strobe");
+    expect_valid(16'h7333, "no strobe");
 
     invalidate(INV_MASK);
-    expect_valid(16'b0_0101_1010, "contexts 0, 2, 5 and 7 cleared");
+    expect_valid(16'h1212, "contexts 0, 2, 5 and 7 cleared");
     for (int c = 0; c < NUM_CTX; c++) begin
-      expect_lookup(CTX_W'(c), PAGE_A, !INV_MASK[c], 2'd1, make_data(100 + c), $sformatf(
+      expect_lookup(CTX_W'(c), PAGE_A, !INV_MASK[c], LEVEL_W'(c), make_data(100 + c), $sformatf(
                     "context %0d after the invalidation", c));
     end
     invalidate(8'b0000_0000);
-    expect_valid(16'b0_0101_1010, "empty vector");
+    expect_valid(16'h1212, "empty vector");
   endtask
 
   task automatic test_evict();
@@ -584,7 +642,7 @@ module tb_walk_cache;
     ctx_evict_valid = 1'b1;
     ctx_evict_idx   = 3'd5;
     tick();
-    expect_valid(16'h0004, "context 5 evicted");
+    expect_valid(16'h0002, "context 5 evicted");
     expect_lookup(3'd5, PAGE_A, 1'b0, 2'd0, '0, "evicted steps");
     expect_lookup(3'd6, PAGE_A, 1'b1, 2'd0, make_data(112), "context 6 kept");
 
@@ -592,14 +650,14 @@ module tb_walk_cache;
     ctx_evict_valid = 1'b1;
     ctx_evict_idx   = 3'd6;
     fill(3'd6, 2'd1, PAGE_A, make_data(113));
-    expect_valid(16'h0001, "new step beside its eviction");
+    expect_valid(16'h0010, "new step beside its eviction");
     expect_lookup(3'd6, PAGE_A, 1'b1, 2'd1, make_data(113), "fill beside its eviction");
 
     // So does a copy of a step written in that cycle, while the older copy goes
     ctx_evict_valid = 1'b1;
     ctx_evict_idx   = 3'd6;
     fill(3'd6, 2'd1, PAGE_A ^ 38'h55, make_data(114));
-    expect_valid(16'h0002, "copy beside its eviction");
+    expect_valid(16'h0020, "copy beside its eviction");
     expect_lookup(3'd6, PAGE_A, 1'b1, 2'd1, make_data(114), "copy beside its eviction");
   endtask
 
@@ -625,16 +683,16 @@ module tb_walk_cache;
     fill(3'd3, 2'd0, PAGE_A, make_data(122));
     expect_valid(16'h0000, "copy dropped");
 
-    // A full cache of context 4 and a fill of context 2 that evicts into it
-    for (int i = 0; i < ENTRIES; i++) begin
-      fill(3'd4, 2'd0, ladder_page(i), make_data(130 + i));
+    // A full level of context 4 and a fill of context 2 that evicts into it
+    for (int i = 0; i < ENTRIES / LEVELS; i++) begin
+      fill(3'd4, 2'd1, ladder_page(i), make_data(130 + i));
     end
     sd_wc_inv_valid = 1'b1;
     sd_wc_inv_ctx   = 8'b0001_0000;
     fill(3'd2, 2'd1, PAGE_A, make_data(123));
     check($countones(dut_g.valid_q) == 1 && $countones(dut_s1.valid_q) == 1,
           "only the new step is left");
-    expect_lookup(3'd2, PAGE_A, 1'b1, 2'd1, make_data(123), "fill into a full cache being cleared");
+    expect_lookup(3'd2, PAGE_A, 1'b1, 2'd1, make_data(123), "fill into a full level being cleared");
 
     // A lookup never hits an entry cleared in its own cycle
     fill(3'd6, 2'd0, PAGE_A, make_data(124));
@@ -814,6 +872,15 @@ module tb_walk_cache;
     check(count_fill_dropped > 50, "random dropped fills reached");
     check(count_hidden_by_clear > 20, "random lookups hidden by a clear reached");
     check(count_reset > 4, "random resets reached");
+    $display("tb_walk_cache: stage-1 layout hits at levels 1 to 3: %0d %0d %0d, level 1 full %0d",
+             count_s1_layout_hit[1], count_s1_layout_hit[2], count_s1_layout_hit[3],
+             count_s1_layout_full);
+    check(count_s1_layout_hit[0] == 0, "no level-0 hit in the stage-1 layout");
+    for (int level = 1; level < LEVELS; level++) begin
+      check(count_s1_layout_hit[level] > 200, $sformatf(
+            "stage-1 layout hits at level %0d reached", level));
+    end
+    check(count_s1_layout_full > 1000, "stage-1 layout with level 1 full reached");
 
     $display("tb_walk_cache: %0d checks in %0d cycles", check_count, cycle_count);
     $display("TEST PASSED");

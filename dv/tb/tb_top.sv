@@ -1291,7 +1291,11 @@ module tb_top;
 
   real nested_reads_per_walk[2];
 
-  task automatic measure_nested_walks(int setup, int g_level, int unsigned count);
+  // A batch above 1 offers that many misses at once, so that four walks run
+  // together and share the walk caches. Every page of the batch is distinct, so
+  // each one needs its own walk.
+  task automatic measure_nested_walks(int setup, int g_level, int unsigned count,
+                                      int unsigned batch = 1);
     longint unsigned va_base;
     longint unsigned vs_first;
     longint unsigned vs_end;
@@ -1356,11 +1360,38 @@ module tb_top;
     set_context(value);
     set_traffic_knobs(100, 100, 100, 100, 2, 6);
 
+    for (int first = 0; batch > 1 && first < pages.size(); first += batch) begin
+      int unsigned last;
+      int unsigned model_sum;
+      int unsigned reads_before;
+      last = (first + batch < pages.size()) ? first + batch : pages.size();
+      model_sum = 0;
+      reads_before = u_axi.reads;
+      for (int unsigned i = first; i < last; i++) begin
+        l1_req_t request;
+        l1_resp_t expected;
+        int model_reads;
+        request = vreq(pages[i], i % 3 == 0 ? ACCESS_STORE : ACCESS_LOAD);
+        expected = model_expect(ctx, request, model_reads);
+        if (expected.result != RESULT_OK) fail($sformatf("model faults on %s", req_text(request)));
+        model_sum += model_reads;
+        push(i % 2, request);
+      end
+      wait_idle();
+      if (u_axi.reads - reads_before > model_sum) begin
+        fail($sformatf("%0d reads for a batch of %0d walks, without caches they need %0d",
+                       u_axi.reads - reads_before, last - first, model_sum));
+      end
+      walks += last - first;
+      walk_reads += u_axi.reads - reads_before;
+    end
+
     foreach (pages[i]) begin
       l1_req_t request;
       l1_resp_t expected;
       int model_reads;
       int unsigned reads_before;
+      if (batch > 1) break;
       request = vreq(pages[i], i % 3 == 0 ? ACCESS_STORE : ACCESS_LOAD);
       expected = model_expect(ctx, request, model_reads);
       if (expected.result != RESULT_OK) fail($sformatf("model faults on %s", req_text(request)));
@@ -1400,6 +1431,23 @@ module tb_top;
     if (nested_reads_per_walk[0] > 8.0) begin
       fail($sformatf("%0.2f reads per nested walk with VS 4K over G 2M, the target is 8",
                      nested_reads_per_walk[0]));
+    end
+  endtask
+
+  // The same measurement with eight misses offered at once
+  task automatic test_nested_targets_concurrent();
+    int unsigned count;
+    if (!$value$plusargs("walks=%d", count)) count = 2000;
+    walk_reads_max = 24;
+    measure_nested_walks(0, 1, count, NUM_SLOTS);
+    measure_nested_walks(1, 0, count, NUM_SLOTS);
+    $display("TARGET nested_reads_per_walk_concurrent=%0.2f (VS 4K / G 2M, %0d misses at once)",
+             nested_reads_per_walk[0], NUM_SLOTS);
+    $display("TARGET nested_reads_per_walk_concurrent=%0.2f (VS 4K / G 4K, %0d misses at once)",
+             nested_reads_per_walk[1], NUM_SLOTS);
+    if (nested_reads_per_walk[0] > 8.0) begin
+      fail($sformatf("%0.2f reads per nested walk with VS 4K over G 2M and %0d misses at once, the target is 8",
+                     nested_reads_per_walk[0], NUM_SLOTS));
     end
   endtask
 
@@ -3742,6 +3790,7 @@ module tb_top;
       "nested_faults": test_nested_faults();
       "nested_pages": test_nested_pages();
       "nested_targets": test_nested_targets();
+      "nested_targets_concurrent": test_nested_targets_concurrent();
       "fence_kinds": test_fence_kinds();
       "apb_kernel": test_apb_kernel();
       "range_split": test_range_split();

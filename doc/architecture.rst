@@ -297,27 +297,55 @@ Walk caches
 -----------
 
 Both caches have 16 fully associative flop entries with PLRU replacement, and
-the step datapath looks one of them up per cycle. The stage-1 cache is tagged
-by context index, level and VA prefix and returns the host PPN of the
-next-level table, so a hit skips both the stage-1 reads above it and their
-G-stage translations. The G-stage cache is tagged by context index, level and
-GPA prefix and holds non-leaf G entries and G leaves of guest page-table pages.
-Walk caches are invalidated by context only, which over-flushes but needs no
-range compare. A G-stage command flushes both caches' entries of its VMID,
-because stage-1 entries under V=1 embed G-stage results. For random accesses in
-a 1 GiB guest region the upper VS levels hit the stage-1 cache and the upper G
-levels hit the G cache. ``make targets-nested`` measures 2.97 reads per walk
-with VS 4 KiB pages over G 2 MiB pages and 4.96 with VS 4 KiB over G 4 KiB,
-against the target of 8.
+the step datapath looks one of them up per cycle. The stage-1 cache returns
+the host PPN of the next-level table, so a hit skips both the stage-1 reads
+above it and their G-stage translations. The G-stage cache holds non-leaf G
+entries and G leaves of guest page-table pages. Walk caches are invalidated by
+context only, which over-flushes but needs no range compare. A G-stage command
+flushes both caches' entries of its VMID, because stage-1 entries under V=1
+embed G-stage results. For random accesses in a 1 GiB guest region the upper
+VS levels hit the stage-1 cache and the upper G levels hit the G cache.
+``make targets-nested`` measures 2.99 reads per walk with VS 4 KiB pages over
+G 2 MiB pages and 4.96 with VS 4 KiB over G 4 KiB, one miss at a time, against
+the target of 8. With eight misses offered at once (top-level test
+``nested_targets_concurrent``) the figures are 3.04 and 5.94, because four
+walks in lockstep can push the hot G level-1 pointer out of its four-entry
+group (see the design review notes, WC-3).
 
-A fill takes a free entry, or the PLRU victim, without looking for a copy of
-the same step, which saves a second set of comparators. When copies exist, a
-lookup takes the deepest level and then the lowest index among the matches.
-The lowest match of every level is found in parallel, and the deepest level
-with a match then selects one of them. A clear of the lookup's own
-context in the compare cycle suppresses the hit, because every match has that
-context. Stage-1 entries have levels 1 to 3, so that cache keeps no page bits
-below bit 9, and a G leaf's page size is its entry's level.
+Every entry belongs to one level, fixed by its index, and stores only the tag
+bits of that level, with the context index and the payload. An entry at level
+L is tagged by the page bits from 9L upward, so it covers 512^L pages. Each
+level gets a quarter of the entries, and the deepest level a cache holds also
+takes the quarters of the levels it never holds.
+
+======  =====  ========  ===================  ========
+Cache   Level  Entries   Tag                  Tag bits
+======  =====  ========  ===================  ========
+S1      1      0 to 7    marker, VPN[35:9]    28
+S1      2      8 to 11   marker, VPN[35:18]   19
+S1      3      12 to 15  marker, VPN[35:27]   10
+G       0      0 to 3    GPA page bits 37:0   38
+G       1      4 to 7    GPA page bits 37:9   29
+G       2      8 to 11   GPA page bits 37:18  20
+G       3      12 to 15  GPA page bits 37:27  11
+======  =====  ========  ===================  ========
+
+The marker is set for the stage-1 entries of nested walks, which hold host
+tables behind a G-stage translation and must not meet the VS entries of the
+same context. A stage-1 page is a 36-bit VPN, so nothing above it is stored.
+A G leaf's page size is its entry's level. For example, a 2 MiB G leaf that
+mapped a guest page-table page sits in entries 4 to 7 with GPA bits 49:21 as
+its tag.
+
+Deeper levels sit at lower indices, so the lowest matching index is also the
+deepest match, and one lowest-one search over the 16 match bits picks the hit.
+A clear of the lookup's own context in the compare cycle suppresses the hit,
+because every match has that context. A fill goes to the lowest free entry of
+its own level, or else to the PLRU victim among them. The tree covers all 16
+entries and every level is one subtree of it, so the victim walk starts at that
+subtree's root. A fill does not look for a copy of its step, which saves a
+second set of comparators. When copies exist, the lookup takes the one at the
+lower index, and both describe the same table read.
 
 The walker registers every fill and writes it in the cycle after its event,
 which keeps the read return and the PTE checks away from the valid bits and
@@ -325,7 +353,11 @@ the entry clock gates. The registered fill keeps its epoch and its context
 index. It is dropped if a bump, a walk-cache invalidation of its context or an
 eviction of its context index comes in its write cycle. The eviction must win
 there, because one cycle after the event the index may already name another
-context.
+context. A fill therefore becomes visible to compares two cycles after its
+event, and a probe of another walk in between can miss it. A missed stage-1
+level-1 entry of a nested walk costs that walk 2 to 5 reads, because it falls
+back to level 2 (design review notes, WC-4). This needs two walks in one 2 MiB
+region within one cycle, and ``nested_targets_concurrent`` counts it.
 
 The walker's side of the caches (probe and fill registers, the hit applied to
 the walk) sits in ``cpt_walk_probe``. A walk probes a cache at its start and on
@@ -636,7 +668,12 @@ below kept, which gives 39,501 cells in all, because synthesis cannot optimize
 across the kept borders. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
-is the current design at the high effort that ``make synth`` now uses.
+is the current design at the high effort that ``make synth`` now uses. The
+rows of the walk caches, the page walker, the walk step and the AXI master come
+from a later run of the same command after the walk caches got per-level tags
+and the walker its fill register, which gave 38,385 cells in all. In that run
+the probe and fill pipeline (``cpt_walk_probe``) is not kept and counts with the
+page walker.
 
 .. list-table::
    :header-rows: 1
@@ -673,23 +710,23 @@ is the current design at the high effort that ``make synth`` now uses.
    * - Stage-1 walk cache (``cpt_walk_cache``)
      - 2,700
      - 3,990
-     - 3,286
+     - 2,617
    * - G-stage walk cache (``cpt_walk_cache``)
      - 2,700
      - 4,221
-     - 3,603
-   * - Page walker (``cpt_page_walker``)
+     - 2,838
+   * - Page walker (``cpt_page_walker`` with ``cpt_walk_probe``)
      - 3,500
      - 3,924
-     - 3,430
+     - 3,561
    * - Walk step (``cpt_walk_step``)
      - 800
      - 821
-     - 661
+     - 700
    * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
      - 700
      - 736
-     - 711
+     - 710
    * - Lookup front end (``cpt_lookup``)
      - 4,200
      - 5,312
@@ -707,6 +744,6 @@ is the current design at the high effort that ``make synth`` now uses.
      - 1,070
      - 956
 
-The walk caches, the lookup, the range walker and the AXI master with the
-fill queue are still over their budgets, and doc/known_issues.rst says what a
-further saving in each would take.
+The G-stage walk cache, the page walker, the lookup, the range walker and the
+AXI master with the fill queue are still over their budgets, and
+doc/known_issues.rst says what a further saving in each would take.

@@ -22,6 +22,9 @@ position for area and timing was reviewed the same way before its RTL and
 found PT-1 and PT-2.
 The ring fairness rules were reviewed the same way before their RTL, and that
 review found RF-1 to RF-3.
+The walk caches' per-level storage (entries set aside per level, tags as wide
+as each level's prefix) and the registered walk-cache fill were reviewed the
+same way before their RTL and found WC-1 to WC-5.
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -511,3 +514,50 @@ models run under ``make model``, outside CI.
      - dv/unit/range_walker (VS+G searches with fills, bumps and resets),
        range walker checker ``a_g_range_cleared``, top-level ``gpa_combined``,
        ``make synth`` (the walker's paths meet the clock in the flat run).
+   * - WC-1
+     - Area review of the per-level storage. The caches measured 3,286 and
+       3,603 cells against 2,700 each. Narrow tags save about 400 flops and
+       340 compare bits, but the payloads (16 x 44 and 16 x 49 flops and the
+       hit multiplexer) stay, and the fill register adds about 190 flops, so
+       the estimate did not close either budget.
+     - missed target
+     - Measured in the kept run: 2,617 (stage-1) and 2,838 (G). The stage-1
+       cache meets its budget and the G cache stays over. Payloads in a
+       register-file macro were rejected for the extra probe cycle.
+     - ``make synth SYNTH_KEEP="..."`` (doc/architecture.rst, cells by unit).
+   * - WC-2
+     - The plan counted 404 fewer compare bits. The level field was never
+       compared, so the saving is 340 (124 stage-1, 216 G).
+     - minor
+     - Estimate corrected. No design change.
+     - ``make synth`` figures above.
+   * - WC-3
+     - VS 4 KiB over G 4 KiB, four walks in lockstep. Each touches the hot G
+       level-1 pointer P of the page-table region, then each fills a
+       data-region level-1 pointer into the same four-entry group. Tree-PLRU
+       picks P on the fourth fill, and every walk can pay one more read.
+     - minor (reads per walk only, still within 8)
+     - Measured with eight misses at once: 5.94 reads per walk against 5.09
+       for the unified cache on the same test (3.04 against 3.02 with G
+       2 MiB pages). Kept, because it stays within the target of 8.
+       Protecting the hot entry or a larger level-1 group would need its own
+       review.
+     - Top-level ``nested_targets_concurrent`` (new), ``make
+       targets-nested`` (2.99 and 4.96 one walk at a time).
+   * - WC-4
+     - Walk A registers a stage-1 level-1 fill in cycle t. Walk B, in the
+       same 2 MiB region, compares in t+1 and misses it, falls back to level
+       2 and reads the VS level-1 PTE and the G translation of the level-0
+       table again: 2 to 5 reads, where the plan said one.
+     - minor (reads per walk only)
+     - Statement corrected. No bypass from the fill register to the compare.
+     - Top-level ``nested_targets_concurrent`` counts such walks.
+   * - WC-5
+     - The plan's reset list named only the entry valid bits, the trees and
+       the fill valids. From an unknown start, an unreset touch, hit or probe
+       valid would corrupt a tree or a walk slot in the first cycle.
+     - minor (plan text)
+     - Every valid flop of the probe, result and touch pipeline is reset, as
+       the RTL already did. The list in the plan now names them.
+     - Walk cache testbench (resets in mid-traffic), top-level
+       ``first_cycle_after_reset`` and ``random_init``.

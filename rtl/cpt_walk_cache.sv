@@ -198,7 +198,9 @@ module cpt_walk_cache
   always_comb begin
     lookup_pick = '0;
     for (int i = 0; i < ENTRIES; i++) begin
-      lookup_pick.data  = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
+      lookup_pick.data = lookup_pick.data | (entry[i].data & {DATA_W{lookup_select[i]}});
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
       lookup_pick.level = lookup_pick.level | (entry[i].level & {LEVEL_W{lookup_select[i]}});
     end
     lookup_pick.index = encode(lookup_select);

@@ -40,9 +40,11 @@ module cpt_walker_formal
   logic        [   WALK_W-1:0] walker_axi_req_walk;
   logic        [     PA_W-1:0] walker_axi_req_addr;
   logic        [NUM_WALKS-1:0] walker_axi_active;
-  logic        [  EPOCH_W-1:0] walker_epoch;
   logic                        walker_rwalk_trigger_valid;
   fill_t                       walker_rwalk_trigger;
+  logic        [  EPOCH_W-1:0] walker_epoch;
+
+  assign walker_epoch = u_walker.epoch_q;
 
   cpt_page_walker u_walker (
       .clk                       (clk),
@@ -69,7 +71,6 @@ module cpt_walker_formal
       .walker_axi_active         (walker_axi_active),
       .sd_walker_bump            (sd_walker_bump),
       .sd_walker_cmd             (sd_walker_cmd),
-      .walker_epoch              (walker_epoch),
       .walker_rwalk_trigger_valid(walker_rwalk_trigger_valid),
       .walker_rwalk_trigger      (walker_rwalk_trigger),
       .ctx_cur_valid             (ctx_cur_valid),
@@ -128,12 +129,14 @@ module cpt_walker_formal
   logic                       entry_stale;
   logic                       entry_write;
   logic                       wc_fill;
+  logic                       wc_write;
 
   assign event_walk  = u_walker.event_walk;
   assign entry_valid = u_walker.u_fill_queue.entry_valid_q;
   assign entry_stale = u_walker.u_fill_queue.entry_stale_q;
   assign entry_write = u_walker.u_fill_queue.entry_write;
   assign wc_fill     = u_walker.s1_fill_valid || u_walker.g_fill_valid;
+  assign wc_write    = u_walker.u_probe.s1_fill_write || u_walker.u_probe.g_fill_write;
 
   always_comb begin
     for (int w = 0; w < NUM_WALKS; w++) begin
@@ -185,16 +188,19 @@ module cpt_walker_formal
   end
 
   // Ghost state: an attempt that was live at a bump, a queued fill of such an
-  // attempt, and a restart mark
+  // attempt, a registered walk-cache fill of such an attempt, and a restart
+  // mark
   logic [NUM_WALKS-1:0] attempt_old_q;
   logic [NUM_WALKS-1:0] marked_q;
   logic                 entry_old_q;
+  logic                 wc_fill_old_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       attempt_old_q <= '0;
       marked_q      <= '0;
       entry_old_q   <= 1'b0;
+      wc_fill_old_q <= 1'b0;
     end else begin
       for (int w = 0; w < NUM_WALKS; w++) begin
         if (!walk_live[w] || start_now[w]) begin
@@ -209,6 +215,11 @@ module cpt_walker_formal
         entry_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
       end else begin
         entry_old_q <= entry_old_q || sd_walker_bump;
+      end
+      if (wc_fill) begin
+        wc_fill_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
+      end else begin
+        wc_fill_old_q <= wc_fill_old_q || sd_walker_bump;
       end
     end
   end
@@ -233,6 +244,11 @@ module cpt_walker_formal
       a_wc_fill_epoch :
       assert (!wc_fill || (!sd_walker_bump && (u_walker.walk_pos_q[event_walk].epoch == walker_epoch)));
       a_wc_fill_not_old : assert (!wc_fill || !attempt_old_q[event_walk]);
+
+      // and so do their writes one cycle later
+      a_wc_write_epoch :
+      assert (!wc_write || (!sd_walker_bump && (u_walker.u_probe.fill_epoch_q == walker_epoch)));
+      a_wc_write_not_old : assert (!wc_write || !wc_fill_old_q);
     end
   end
 
@@ -263,7 +279,7 @@ module cpt_walker_formal
                 ((u_walker.walk_pos_q[w].epoch == walker_epoch) == !attempt_old_q[w]));
         h_probe :
         assert ((u_walker.walk_state_q[w] == 3'd4) ==
-                ((u_walker.probe_valid_q && u_walker.probe_walk_q[w]) ||
+                ((u_walker.u_probe.probe_valid_q && u_walker.u_probe.probe_walk_q[w]) ||
                  (u_walker.apply_valid_q && u_walker.apply_walk_q[w])));
       end
     end
@@ -279,11 +295,11 @@ module cpt_walker_formal
       assert ((u_walker.start_any_q == (start_ready != '0)) &&
               (!u_walker.start_any_q || ((u_walker.start_walk_q == start_lowest) &&
                (u_walker.start_replay_q == (u_walker.walk_state_q[start_lowest] == 3'd5)))));
-      h_probe_onehot : assert (!u_walker.probe_valid_q || one_walk(u_walker.probe_walk_q));
+      h_probe_onehot : assert (!u_walker.u_probe.probe_valid_q || one_walk(u_walker.u_probe.probe_walk_q));
       h_apply_onehot : assert (!u_walker.apply_valid_q || one_walk(u_walker.apply_walk_q));
       h_probe_apart :
-      assert (!(u_walker.probe_valid_q && u_walker.apply_valid_q) ||
-              ((u_walker.probe_walk_q & u_walker.apply_walk_q) == '0));
+      assert (!(u_walker.u_probe.probe_valid_q && u_walker.apply_valid_q) ||
+              ((u_walker.u_probe.probe_walk_q & u_walker.apply_walk_q) == '0));
     end
   end
 

@@ -21,6 +21,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/cpt_pkg.sv" -match "*function variable a
 // asynchronous resets of the design. Verilator takes the vector as one net.
 lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"
 
+// The fill-race checker shares the walker checker's ghost of attempts live at
+// a bump, and reads only its queued-fill flag
+lint_off -rule PINCONNECTEMPTY -file "*rtl/checkers/cpt_fill_race_checker.sv" -match "*'attempt_old'*"
+
 // Checker-only flag that holds off the reset checks until the first clock
 // edge. It is never synthesized, so a declaration initializer is what we want.
 lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"

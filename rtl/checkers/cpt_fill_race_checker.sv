@@ -39,8 +39,6 @@ module cpt_fill_race_checker
     input logic [GIGA_ENTRIES-1:0]                 giga_valid
 );
 
-  localparam logic [2:0] STATE_IDLE = 3'd0;
-
   logic up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -51,31 +49,22 @@ module cpt_fill_race_checker
     end
   end
 
-  // Attempts live at a bump, and the queued fill
-  logic [NUM_WALKS-1:0] attempt_old_q;
-  logic                 queue_old_q;
-  logic                 write_old;
+  // Queued fill from an attempt live at a bump
+  logic queue_old_q;
+  logic write_old;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      attempt_old_q <= '0;
-      queue_old_q   <= 1'b0;
-    end else begin
-      for (int w = 0; w < NUM_WALKS; w++) begin
-        if (walk_state[w] == STATE_IDLE ||
-            (event_valid && event_start && event_walk == WALK_W'(w))) begin
-          attempt_old_q[w] <= 1'b0;
-        end else if (sd_walker_bump) begin
-          attempt_old_q[w] <= 1'b1;
-        end
-      end
-      if (fill_write) begin
-        queue_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
-      end else if (sd_walker_bump) begin
-        queue_old_q <= 1'b1;
-      end
-    end
-  end
+  cpt_bump_ghost u_bump_ghost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sd_walker_bump(sd_walker_bump),
+      .walk_state    (walk_state),
+      .event_valid   (event_valid),
+      .event_start   (event_start),
+      .event_walk    (event_walk),
+      .fill_write    (fill_write),
+      .attempt_old   (),
+      .fill_old      (queue_old_q)
+  );
 
   // Data written into the page TLB in a bump cycle counts as old
   assign write_old = queue_old_q || sd_walker_bump;

@@ -189,32 +189,22 @@ module cpt_page_walker_checker
     end
   end
 
-  // Attempts live at a bump, and a queued fill from such an attempt. These
-  // follow the walks themselves rather than the epochs, so they also catch a
-  // wrong epoch copy.
+  // Attempts live at a bump, and a queued fill from such an attempt
   logic [NUM_WALKS-1:0] attempt_old_q;
   logic                 fill_old_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      attempt_old_q <= '0;
-      fill_old_q    <= 1'b0;
-    end else begin
-      for (int w = 0; w < NUM_WALKS; w++) begin
-        if (walk_state[w] == STATE_IDLE ||
-            (event_valid && event_start && event_walk == WALK_W'(w))) begin
-          attempt_old_q[w] <= 1'b0;
-        end else if (sd_walker_bump) begin
-          attempt_old_q[w] <= 1'b1;
-        end
-      end
-      if (fill_write) begin
-        fill_old_q <= attempt_old_q[event_walk] || sd_walker_bump;
-      end else if (sd_walker_bump) begin
-        fill_old_q <= 1'b1;
-      end
-    end
-  end
+  cpt_bump_ghost u_bump_ghost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sd_walker_bump(sd_walker_bump),
+      .walk_state    (walk_state),
+      .event_valid   (event_valid),
+      .event_start   (event_start),
+      .event_walk    (event_walk),
+      .fill_write    (fill_write),
+      .attempt_old   (attempt_old_q),
+      .fill_old      (fill_old_q)
+  );
 
   // Handshakes
   a_req_stable :

@@ -111,9 +111,12 @@ module tb_command_agent
   int unsigned     fences_done;
   int unsigned     unmatched;
 
-  // L1 invalidate in progress
+  // L1 invalidate in progress. An invalidate that matches both the open fence and the oldest
+  // matching queue command has two candidates until the ports show which command it was.
   bit              inv_active;
   int              inv_index;
+  int              inv_fence;
+  int              inv_queue;
   cmd_t            inv_cmd;
   int unsigned     itlb_delay;
   int unsigned     dtlb_delay;
@@ -122,6 +125,16 @@ module tb_command_agent
   bit              itlb_seen;
   bit              dtlb_seen;
   int              retire_queue[$];
+
+  // Completed invalidate with two candidates, and the pairing counts
+  bit              pair_pending;
+  int              pair_fence;
+  int              pair_queue;
+  longint unsigned pair_cycle;
+  int unsigned     pairs_ambiguous;
+  int unsigned     pairs_to_fence;
+  int unsigned     pairs_to_queue;
+  int unsigned     pairs_not_lowest;
 
   // Staged APB command registers, as software wrote them
   int unsigned     staged_base_lo;
@@ -184,7 +197,17 @@ module tb_command_agent
     unmatched = 0;
     inv_active = 0;
     inv_index = -1;
+    inv_fence = -1;
+    inv_queue = -1;
     inv_cmd = '0;
+    pair_pending = 0;
+    pair_fence = -1;
+    pair_queue = -1;
+    pair_cycle = 0;
+    pairs_ambiguous = 0;
+    pairs_to_fence = 0;
+    pairs_to_queue = 0;
+    pairs_not_lowest = 0;
     itlb_sent = 0;
     dtlb_sent = 0;
     itlb_seen = 0;
@@ -231,7 +254,8 @@ module tb_command_agent
   endfunction
 
   function automatic bit idle();
-    return open_commands() == 0 && !fence_busy && !inv_active && retire_queue.size() == 0;
+    return open_commands() == 0 && !fence_busy && !inv_active && !pair_pending &&
+           retire_queue.size() == 0;
   endfunction
 
   function automatic int add_command(cmd_t cmd, int kind, int unsigned seq);
@@ -289,10 +313,37 @@ module tb_command_agent
     fence_busy = 0;
     fence_index = -1;
     inv_active = 0;
+    pair_pending = 0;
     retire_queue.delete();
     cpt_model_retire_all();
     commands_applied = commands_issued;
     range_reset_cycle = cycle;
+  endfunction
+
+  // A command is applied once both L1s have acknowledged its invalidate
+  function automatic void command_applied(int index, longint unsigned at_cycle);
+    commands[index].in_l1 = 0;
+    commands[index].applied = 1;
+    commands[index].applied_cycle = at_cycle;
+    retire_queue.push_back(index);
+  endfunction
+
+  // The engine applies one command at a time, so a completed invalidate with two candidates
+  // belonged to the fence when fence_done pulses before the engine raises another invalidate.
+  // It belonged to the queue command when another invalidate is raised first, or when that
+  // command is forwarded on the ring, which happens only after it is complete here.
+  function automatic void settle_pair(bit to_fence);
+    int chosen;
+    int other;
+    if (!pair_pending) return;
+    chosen = to_fence ? pair_fence : pair_queue;
+    other = to_fence ? pair_queue : pair_fence;
+    commands[other].in_l1 = 0;
+    command_applied(chosen, pair_cycle);
+    if (to_fence) pairs_to_fence++;
+    else pairs_to_queue++;
+    if (chosen > other) pairs_not_lowest++;
+    pair_pending = 0;
   endfunction
 
   // Fence port
@@ -313,6 +364,9 @@ module tb_command_agent
         fence_valid <= 0;
       end
       if ($isunknown(fence_done)) fail("fence_done unknown");
+      if (fence_done === 1'b1 && fence_busy && pair_pending && pair_fence == fence_index) begin
+        settle_pair(1);
+      end
       if (fence_done === 1'b1) begin
         if (!fence_busy) begin
           fail("fence_done without a fence in progress");
@@ -369,6 +423,9 @@ module tb_command_agent
       itlb_inv_ack <= 0;
       dtlb_inv_ack <= 0;
       if ($isunknown(l1_inv_valid)) fail("l1_inv_valid unknown");
+      if (fence_done === 1'b1 && fence_busy && pair_pending && pair_fence == fence_index) begin
+        settle_pair(1);
+      end
 
       if (inv_active && itlb_seen && dtlb_seen) begin
         // The node has seen both acknowledges at this edge. The command counts as complete
@@ -376,10 +433,12 @@ module tb_command_agent
         completed = 1;
         inv_active = 0;
         if (inv_index >= 0) begin
-          commands[inv_index].in_l1 = 0;
-          commands[inv_index].applied = 1;
-          commands[inv_index].applied_cycle = cycle;
-          retire_queue.push_back(inv_index);
+          command_applied(inv_index, cycle);
+        end else if (inv_fence >= 0) begin
+          pair_pending = 1;
+          pair_fence = inv_fence;
+          pair_queue = inv_queue;
+          pair_cycle = cycle;
         end
       end else if (inv_active && l1_inv_valid !== 1'b1) begin
         fail("l1_inv_valid dropped before both L1s acknowledged");
@@ -390,16 +449,32 @@ module tb_command_agent
       end
 
       if (!completed && !inv_active && l1_inv_valid === 1'b1) begin
+        // A new invalidate without a fence_done since the last one ends that pairing
+        settle_pair(0);
         inv_active = 1;
         inv_cmd = l1_inv;
         inv_index = -1;
+        inv_fence = -1;
+        inv_queue = -1;
+
+        // Candidates: the open fence and the oldest matching queue command
         foreach (commands[i]) begin
-          if (inv_index < 0 && !commands[i].applied && !commands[i].lost && !commands[i].in_l1 &&
+          if (!commands[i].applied && !commands[i].lost && !commands[i].in_l1 &&
               l1_matches(commands[i].l1_cmd, l1_inv)) begin
-            inv_index = i;
+            if (commands[i].kind == KIND_FENCE && inv_fence < 0) inv_fence = i;
+            if (commands[i].kind == KIND_QUEUE && inv_queue < 0) inv_queue = i;
           end
         end
-        if (inv_index < 0) begin
+        if (inv_fence >= 0 && inv_queue >= 0) begin
+          pairs_ambiguous++;
+          commands[inv_fence].in_l1 = 1;
+          commands[inv_queue].in_l1 = 1;
+        end else begin
+          inv_index = inv_fence >= 0 ? inv_fence : inv_queue;
+          inv_fence = -1;
+          inv_queue = -1;
+        end
+        if (inv_index < 0 && inv_fence < 0) begin
           unmatched++;
           fail($sformatf("l1_inv carries no issued command: %s", cmd_text(l1_inv)));
           foreach (commands[i]) begin
@@ -408,7 +483,7 @@ module tb_command_agent
                        cmd_text(commands[i].l1_cmd));
             end
           end
-        end else begin
+        end else if (inv_index >= 0) begin
           commands[inv_index].in_l1 = 1;
         end
         itlb_delay = rand_range(0, ack_delay_max);
@@ -607,6 +682,7 @@ module tb_command_agent
         if (flit[57:54] != node_id) fail($sformatf("ring header with initiator %0d", flit[57:54]));
         if (flit[7:0] != 0) fail($sformatf("ring header reserved bits %h", flit[7:0]));
         out_command = find_queued(int'(flit[53:38]));
+        if (out_command >= 0 && pair_pending && pair_queue == out_command) settle_pair(0);
         if (out_command < 0) begin
           fail($sformatf("ring header for sequence %0d, which was never pushed", flit[53:38]));
         end else begin

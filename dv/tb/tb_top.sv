@@ -2166,6 +2166,77 @@ module tb_top;
     u_cmd.wait_complete(seq);
   endtask
 
+  // Two open commands with one L1 span. The ring link is held, so the first queue command stays
+  // in the forwarding register and the second cannot start, and a fence in the same 512 GiB
+  // region takes the engine ahead of the older queue command. The agent must pair that
+  // invalidate with the fence, which the lowest-numbered match would not.
+  task automatic test_l1_inv_pairing();
+    int unsigned seq;
+    int unsigned held_seq;
+    int unsigned not_lowest;
+    int index;
+    int held;
+    int unsigned waited;
+    longint unsigned vpn;
+    longint unsigned region_base;
+    root_a = new_table();
+    set_context(s_context(16'h52, root_a));
+    set_traffic_knobs(100, 100, 100, 100, 2, 10);
+    region_base = longint'(7) << 39;
+
+    // The purge marker of reset must be back before the link is held
+    u_cmd.push_command(OP_INV_ASID, 0, 16'h52, 0, 0, 0, 0, 4096, seq);
+    u_cmd.wait_complete(seq);
+
+    for (int round = 0; round < repetitions; round++) begin
+      vpn = vpn_of(7, 40 + round, 3, 9);
+      write_pte(root_a, vpn, 0, leaf_pte(random_ppn(0), VS_FLAGS_ALL));
+      run_case("page before the commands", round % 2, make_req(vpn, ACCESS_LOAD, PRIV_S),
+               RESULT_OK);
+
+      u_cmd.link_percent = 0;
+      u_cmd.push_command(OP_INV_RANGE, 0, 16'h52, 0, 0, 0, region_base + (longint'(round) << 21),
+                         4096, seq);
+      index = u_cmd.find_queued(seq);
+      for (waited = 0; index >= 0 && !u_cmd.commands[index].applied && waited < 4000; waited++) begin
+        @(negedge clk);
+      end
+      if (index < 0 || !u_cmd.commands[index].applied) begin
+        fail($sformatf("round %0d: the first queue command was not applied with the link held",
+                       round));
+      end
+      u_cmd.push_command(OP_INV_RANGE, 0, 16'h52, 0, 0, 0,
+                         region_base + (longint'(round) << 21) + (longint'(1) << 30), 8192,
+                         held_seq);
+      held = u_cmd.find_queued(held_seq);
+
+      move_s_leaf(root_a, 16'h52, vpn, 0, round % 2 == 0 ? VS_FLAGS_ALL : PTE_READ | PTE_ACCESSED);
+      not_lowest = u_cmd.pairs_not_lowest;
+      u_cmd.fence(FENCE_SFENCE_VMA, va_of(vpn), 0, 16'h52, 0);
+      if (held < 0 || u_cmd.commands[held].applied) begin
+        fail($sformatf("round %0d: the held queue command was applied before the fence", round));
+      end
+      if (u_cmd.pairs_not_lowest != not_lowest + 1) begin
+        fail($sformatf("round %0d: the fence's invalidate was not paired past the older queue command (%0d such pairings, %0d before)",
+                       round, u_cmd.pairs_not_lowest, not_lowest));
+      end
+      run_case("page after the fence", 1 - round % 2, make_req(vpn, ACCESS_STORE, PRIV_S),
+               round % 2 == 0 ? RESULT_OK : RESULT_PAGE_FAULT);
+
+      u_cmd.link_percent = 80;
+      u_cmd.wait_complete(held_seq);
+    end
+
+    wait_commands();
+    $display("l1_inv_pairing: %0d invalidates with two candidates, %0d paired with the fence, %0d with the queue command, %0d not with the lowest-numbered match",
+             u_cmd.pairs_ambiguous, u_cmd.pairs_to_fence, u_cmd.pairs_to_queue,
+             u_cmd.pairs_not_lowest);
+    if (u_cmd.pairs_not_lowest != repetitions || u_cmd.pairs_to_fence != repetitions) begin
+      fail($sformatf("%0d invalidates paired with the fence past an older queue command, expected %0d",
+                     u_cmd.pairs_not_lowest, repetitions));
+    end
+  endtask
+
   // A covering fence lands at a random time during the walk of the page it covers (DR-5)
   task automatic test_walk_race();
     longint unsigned vpn;
@@ -3747,6 +3818,7 @@ module tb_top;
       "range_split": test_range_split();
       "walk_race": test_walk_race();
       "l1_inv_span": test_l1_inv_span();
+      "l1_inv_pairing": test_l1_inv_pairing();
       "gpa_combined": test_gpa_combined();
       "vs_split_fence": test_vs_split_fence();
       "fence_in_large_leaf": test_fence_in_large_leaf();
@@ -3816,6 +3888,10 @@ module tb_top;
       $display("shootdowns: %0d commands, %0d fences done, %0d sent on the ring, %0d purge markers, %0d responses matched only an old translation",
                commands_issued, u_cmd.fences_done, u_cmd.commands_sent, u_cmd.markers_seen,
                stale_responses);
+    end
+    if (u_cmd.pairs_ambiguous != 0) begin
+      $display("L1 invalidates with a fence and a queue command as candidates: %0d, paired with the fence %0d, with the queue command %0d",
+               u_cmd.pairs_ambiguous, u_cmd.pairs_to_fence, u_cmd.pairs_to_queue);
     end
     if (error_count != 0) $fatal(1, "TEST FAILED: %0d errors", error_count);
     $display("TEST PASSED");

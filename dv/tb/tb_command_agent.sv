@@ -135,6 +135,7 @@ module tb_command_agent
   int unsigned     pairs_to_fence;
   int unsigned     pairs_to_queue;
   int unsigned     pairs_not_lowest;
+  longint unsigned pairs_wait_max;
 
   // Staged APB command registers, as software wrote them
   int unsigned     staged_base_lo;
@@ -208,6 +209,7 @@ module tb_command_agent
     pairs_to_fence = 0;
     pairs_to_queue = 0;
     pairs_not_lowest = 0;
+    pairs_wait_max = 0;
     itlb_sent = 0;
     dtlb_sent = 0;
     itlb_seen = 0;
@@ -331,7 +333,8 @@ module tb_command_agent
   // The engine applies one command at a time, so a completed invalidate with two candidates
   // belonged to the fence when fence_done pulses before the engine raises another invalidate.
   // It belonged to the queue command when another invalidate is raised first, or when that
-  // command is forwarded on the ring, which happens only after it is complete here.
+  // command is forwarded on the ring, which happens only after it is complete here. Its old
+  // values are retired only then, so a response accepted in between may still carry them.
   function automatic void settle_pair(bit to_fence);
     int chosen;
     int other;
@@ -343,6 +346,7 @@ module tb_command_agent
     if (to_fence) pairs_to_fence++;
     else pairs_to_queue++;
     if (chosen > other) pairs_not_lowest++;
+    if (cycle - pair_cycle > pairs_wait_max) pairs_wait_max = cycle - pair_cycle;
     pair_pending = 0;
   endfunction
 

@@ -3890,8 +3890,9 @@ module tb_top;
                stale_responses);
     end
     if (u_cmd.pairs_ambiguous != 0) begin
-      $display("L1 invalidates with a fence and a queue command as candidates: %0d, paired with the fence %0d, with the queue command %0d",
-               u_cmd.pairs_ambiguous, u_cmd.pairs_to_fence, u_cmd.pairs_to_queue);
+      $display("L1 invalidates with a fence and a queue command as candidates: %0d, paired with the fence %0d, with the queue command %0d, at most %0d cycles after the acknowledges",
+               u_cmd.pairs_ambiguous, u_cmd.pairs_to_fence, u_cmd.pairs_to_queue,
+               u_cmd.pairs_wait_max);
     end
     if (error_count != 0) $fatal(1, "TEST FAILED: %0d errors", error_count);
     $display("TEST PASSED");

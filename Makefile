@@ -41,9 +41,10 @@ VERILATOR_RUN_OPTS = +verilator+rand+reset+2 +verilator+seed+$$(( $(1) + 1 ))
 # Wall-clock limits, in seconds, of one run and of one Verilator build. The
 # top-level testbench's build compiles one large C++ file on one core, which
 # takes longer than 900 s when every other build and run of make test shares
-# the machine.
+# the machine, and it was seen to pass 1,800 s on a machine loaded by other
+# work as well.
 RUN_LIMIT := 900
-BUILD_LIMIT := 1800
+BUILD_LIMIT := 3600
 
 .PHONY: ci check-tools lint test test-runs elab mutants targets targets-ring targets-persist model FORCE
 

@@ -2,14 +2,15 @@
 //
 // A pick from the slot table is taken when a write tracker is free. Forwarded
 // writes go to an AW register and a W job queue, and the W side reads the
-// data buffer one beat per cycle through a two-entry output queue, so the
-// one-cycle read latency never leaves a bubble between writes. Local answers
-// (malformed, or discarded in hold) take a tracker that is already done with
-// SLVERR. Trackers form a queue in issue order that closes up when one leaves,
-// so age is the position: a downstream B goes to the lowest outstanding
-// tracker of its ID, and the upstream B takes the lowest done tracker that is
-// first of its ID. A watchdog ages the oldest outstanding tracker that has
-// not expired yet.
+// data buffer one beat per cycle. The two-entry output queue holds only beat
+// addresses, and the buffer is read for the beat that heads it in the next
+// cycle, so a stalled beat is read again and needs no data register. Local
+// answers (malformed, or discarded in hold) take a tracker that is already
+// done with SLVERR. Trackers form a queue in issue order that closes up when
+// one leaves, so age is the position: a downstream B goes to the lowest
+// outstanding tracker of its ID, and the upstream B takes the lowest done
+// tracker that is first of its ID. A watchdog ages the oldest outstanding
+// tracker that has not expired yet.
 
 module cpt_persist_egress
   import cpt_persist_pkg::*;
@@ -67,11 +68,10 @@ module cpt_persist_egress
     logic [BEAT_W-1:0]  len;
   } job_t;
 
-  // One beat read from the buffer, waiting for WREADY
+  // One beat address, waiting for WREADY
   typedef struct packed {
-    logic [BEAT_STORE_W-1:0] beat;
-    logic                    last;
-    logic [PSLOT_W-1:0]      slot;
+    logic [BUFFER_ADDR_W-1:0] addr;
+    logic                     last;
   } out_beat_t;
 
   // One write tracker
@@ -115,13 +115,16 @@ module cpt_persist_egress
   logic read_fire;
   logic read_pending_q;
   logic read_last_q;
-  logic [PSLOT_W-1:0] read_slot_q;
+  logic [BUFFER_ADDR_W-1:0] read_addr_q;
 
   out_beat_t out_q[OUT_DEPTH];
   logic [OUT_PTR_W-1:0] out_head_q;
   logic [OUT_PTR_W-1:0] out_tail_q;
   logic [OUT_PTR_W+1-1:0] out_count_q;
   out_beat_t out_head;
+  logic [BUFFER_ADDR_W-1:0] out_next_addr;
+  logic [OUT_PTR_W-1:0] out_next_ptr;
+  logic out_kept;
   logic w_fire;
 
   tracker_t tracker_q[NUM_TRACKERS];
@@ -243,48 +246,54 @@ module cpt_persist_egress
     end
   end
 
-  // Buffer reads, one beat per cycle while the output queue has room
+  // Beat addresses, one per cycle while the output queue has room. A beat
+  // enters the queue one cycle after it is taken from the job, as a buffer
+  // read of it would have returned.
   assign w_fire = mem_wvalid && mem_wready;
   assign read_fire = job_count_q != '0
       && ((out_count_q + (OUT_PTR_W + 1)'(read_pending_q)) < (OUT_PTR_W + 1)'(OUT_DEPTH) || w_fire);
   assign read_last = read_beat_q == job_head.len;
   assign job_pop = read_fire && read_last;
 
-  assign egress_buffer_read_valid = read_fire;
-  assign egress_buffer_read_addr = {job_head.slot, read_beat_q};
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_beat_q    <= '0;
       read_pending_q <= 1'b0;
       read_last_q    <= 1'b0;
-      read_slot_q    <= '0;
+      read_addr_q    <= '0;
     end else begin
       read_pending_q <= read_fire;
       if (read_fire) begin
         read_beat_q <= read_last ? '0 : read_beat_q + 1'b1;
         read_last_q <= read_last;
-        read_slot_q <= job_head.slot;
+        read_addr_q <= {job_head.slot, read_beat_q};
       end
     end
   end
+
+  // Buffer read of the next cycle's head beat
+  // The head stays, moves to the second entry, or is the beat entering the
+  // queue. A slot is only freed after its last beat, so a beat read again
+  // while WREADY is low returns the same data.
+  assign out_kept = out_count_q[OUT_PTR_W] || (out_count_q[0] && !w_fire);
+  assign out_next_ptr = out_head_q + w_fire;
+  assign out_next_addr = out_kept ? out_q[out_next_ptr].addr : read_addr_q;
+
+  assign egress_buffer_read_valid = out_kept || read_pending_q;
+  assign egress_buffer_read_addr = out_next_addr;
 
   // Output beats, the last one frees its slot
   assign out_head = out_q[out_head_q];
   assign mem_wvalid = out_count_q != '0;
   assign mem_w = '{
-          data: out_head.beat[BEAT_STORE_W-1:PAXI_STRB_W],
-          strb: out_head.beat[PAXI_STRB_W-1:0],
+          data: buffer_egress_read_data[BEAT_STORE_W-1:PAXI_STRB_W],
+          strb: buffer_egress_read_data[PAXI_STRB_W-1:0],
           last: out_head.last
       };
 
   always_ff @(posedge clk) begin
     if (read_pending_q) begin
-      out_q[out_tail_q] <= '{
-          beat: buffer_egress_read_data,
-          last: read_last_q,
-          slot: read_slot_q
-      };
+      out_q[out_tail_q] <= '{addr: read_addr_q, last: read_last_q};
     end
   end
 
@@ -307,7 +316,7 @@ module cpt_persist_egress
   end
 
   assign egress_slots_freed_valid = w_fire && out_head.last;
-  assign egress_slots_freed_slot = out_head.slot;
+  assign egress_slots_freed_slot = out_head.addr[BUFFER_ADDR_W-1-:PSLOT_W];
 
   // Tracker allocation in issue order
   // Valid trackers fill the queue from position 0, so valid_q is a

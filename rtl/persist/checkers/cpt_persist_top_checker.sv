@@ -10,6 +10,7 @@ module cpt_persist_top_checker
     input logic                     l2_bvalid,
     input logic                     mem_awvalid,
     input logic                     mem_wvalid,
+    input logic                     mem_wready,
     input logic                     mem_bready,
     input logic                     barrier_ready,
     input logic                     barrier_resp_valid,
@@ -27,6 +28,9 @@ module cpt_persist_top_checker
   logic [BUFFER_DEPTH-1:0] written_q;
   logic [BUFFER_DEPTH-1:0] read_q;
   logic [BUFFER_DEPTH-1:0] alloc_clear;
+  logic last_read_valid_q;
+  logic [BUFFER_ADDR_W-1:0] last_read_addr_q;
+  logic read_again;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -62,7 +66,25 @@ module cpt_persist_top_checker
     end
   end
 
-  // Buffer: one write per beat position, read only after it, and once
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_read_valid_q <= 1'b0;
+      last_read_addr_q  <= '0;
+    end else begin
+      last_read_valid_q <= egress_buffer_read_valid;
+      if (egress_buffer_read_valid) begin
+        last_read_addr_q <= egress_buffer_read_addr;
+      end
+    end
+  end
+
+  // The W beat on the port was read in the previous cycle and is read again
+  // while it waits for WREADY
+  assign read_again = last_read_valid_q && last_read_addr_q == egress_buffer_read_addr
+      && mem_wvalid && !mem_wready;
+
+  // Buffer: one write per beat position, read only after it, and once but
+  // for a stalled beat's repeat
   a_buffer_write_once :
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
     ingress_buffer_write_valid |-> !written_q[ingress_buffer_write_addr]);
@@ -70,7 +92,7 @@ module cpt_persist_top_checker
   a_buffer_read_written :
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
     egress_buffer_read_valid |->
-      written_q[egress_buffer_read_addr] && !read_q[egress_buffer_read_addr]);
+      written_q[egress_buffer_read_addr] && (!read_q[egress_buffer_read_addr] || read_again));
 
   a_buffer_no_collision :
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)

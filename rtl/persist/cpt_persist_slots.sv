@@ -2,8 +2,8 @@
 //
 // Each slot holds one accepted write from its AW handshake until its last beat
 // has left downstream or its local answer has been taken. An age matrix orders
-// the slots, and a dependency matrix keeps, per slot, the older slots of the
-// same ID that are not yet issued. Every cycle we pick the oldest eligible slot
+// the slots, and each slot keeps the older slot of its ID that it waits for
+// (writes of one ID issue in order). Every cycle we pick the oldest eligible slot
 // from registered state and register it, and the pick stays until the egress
 // takes it.
 
@@ -154,7 +154,7 @@ module cpt_persist_slots
   endfunction
 
   slot_record_t alloc_record;
-  pslot_write_t write_q     [NUM_SLOTS];
+  pslot_write_t write_q      [NUM_SLOTS];
 
   always_comb begin
     alloc_record.id         = ingress_slots_alloc_write.aw.id;
@@ -221,18 +221,14 @@ module cpt_persist_slots
     end
   end
 
-  // Age and same-ID dependency matrices
-  // The age order keeps one bit per pair of slots, set when the lower slot is
-  // the older. Row i of older holds the slots older than slot i, and is only
-  // meaningful in the columns of slots in use. Row i of depend_q holds the
-  // older slots of the same ID not yet issued. A slot issued in the cycle of
-  // an allocation is left out, since its column clears on that edge.
+  // Age order
+  // One bit per pair of slots, set when the lower-numbered slot is the older.
+  // Row i of older holds the slots older than slot i, and is only meaningful
+  // in the columns of slots in use.
   localparam int unsigned AGE_PAIRS = NUM_SLOTS * (NUM_SLOTS - 1) / 2;
 
   logic [AGE_PAIRS-1:0] age_q;
-  logic [NUM_SLOTS-1:0] older   [NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] depend_q[NUM_SLOTS];
-  logic [NUM_SLOTS-1:0] same_id;
+  logic [NUM_SLOTS-1:0] older [NUM_SLOTS];
 
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
@@ -245,13 +241,6 @@ module cpt_persist_slots
           older[i][j] = 1'b0;
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int j = 0; j < NUM_SLOTS; j++) begin
-      same_id[j] = slot_pending[j] && !issued_hit[j] &&
-          (write_q[j].aw.id == ingress_slots_alloc_write.aw.id);
     end
   end
 
@@ -271,19 +260,51 @@ module cpt_persist_slots
     end
   end
 
+  // Same-ID order
+  // Writes of one ID issue in allocation order, so a new slot waits only for
+  // the youngest older slot of its ID not yet issued, and is free to go once
+  // that one issues. If that slot issues in the cycle of the allocation, every
+  // older write of the ID has issued and the new slot does not wait. We test
+  // this after the search, to keep the issue off the search's path.
+  logic [NUM_SLOTS-1:0] same_id;
+  logic [NUM_SLOTS-1:0] same_id_youngest;
+  logic [   SLOT_W-1:0] same_id_slot;
+  logic                 same_id_wait;
+  logic [NUM_SLOTS-1:0] id_wait_q;
+  logic [   SLOT_W-1:0] id_wait_slot_q   [NUM_SLOTS];
+
+  always_comb begin
+    same_id_slot = '0;
+    for (int j = 0; j < NUM_SLOTS; j++) begin
+      same_id[j] = slot_pending[j] && (write_q[j].aw.id == ingress_slots_alloc_write.aw.id);
+    end
+    for (int j = 0; j < NUM_SLOTS; j++) begin
+      same_id_youngest[j] = same_id[j];
+      for (int k = 0; k < NUM_SLOTS; k++) begin
+        if (same_id[k] && older[k][j]) begin
+          same_id_youngest[j] = 1'b0;
+        end
+      end
+      if (same_id_youngest[j]) begin
+        same_id_slot = same_id_slot | SLOT_W'(j);
+      end
+    end
+    same_id_wait = (|same_id) && !issued_hit[same_id_slot];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      id_wait_q <= '0;
       for (int i = 0; i < NUM_SLOTS; i++) begin
-        depend_q[i] <= '0;
+        id_wait_slot_q[i] <= '0;
       end
     end else begin
       for (int i = 0; i < NUM_SLOTS; i++) begin
-        for (int j = 0; j < NUM_SLOTS; j++) begin
-          if (alloc_hit[i]) begin
-            depend_q[i][j] <= same_id[j];
-          end else if (issued_hit[j]) begin
-            depend_q[i][j] <= 1'b0;
-          end
+        if (alloc_hit[i]) begin
+          id_wait_q[i]      <= same_id_wait;
+          id_wait_slot_q[i] <= same_id_slot;
+        end else if (issued_hit[id_wait_slot_q[i]]) begin
+          id_wait_q[i] <= 1'b0;
         end
       end
     end
@@ -307,7 +328,7 @@ module cpt_persist_slots
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       eligible[i] = slot_ready[i] && !(pick_valid_q && (pick_slot_q == SLOT_W'(i))) &&
-          !(|depend_q[i]) && (slot_local[i] || !write_q[i].persistent ||
+          !id_wait_q[i] && (slot_local[i] || !write_q[i].persistent ||
           ((write_q[i].epoch == epoch_slots_drained) && !drained_discard));
     end
   end

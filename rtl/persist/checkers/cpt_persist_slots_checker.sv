@@ -40,7 +40,9 @@ module cpt_persist_slots_checker
     input logic [NUM_SLOTS-1:0] slot_ready,
     input logic [NUM_SLOTS-1:0] eligible,
     input logic [NUM_SLOTS-1:0] pick_onehot,
-    input logic [NUM_SLOTS-1:0] older      [NUM_SLOTS]
+    input logic [NUM_SLOTS-1:0] older      [NUM_SLOTS],
+    input logic [NUM_SLOTS-1:0] id_wait_q,
+    input logic [   SLOT_W-1:0] id_wait_slot_q[NUM_SLOTS]
 );
 
   localparam int unsigned SEQ_W = 32;
@@ -150,6 +152,23 @@ module cpt_persist_slots_checker
   a_age_order :
   assert property (@(posedge clk) disable iff (!rst_n) age_ok);
 
+  // A slot waits only on an older slot of its ID not yet issued
+  logic id_wait_ok;
+
+  always_comb begin
+    id_wait_ok = 1'b1;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      if (waiting_q[i] && id_wait_q[i] && (!waiting_q[id_wait_slot_q[i]] ||
+          (slot_id_q[id_wait_slot_q[i]] != slot_id_q[i]) ||
+          (slot_seq_q[id_wait_slot_q[i]] >= slot_seq_q[i]))) begin
+        id_wait_ok = 1'b0;
+      end
+    end
+  end
+
+  a_id_wait_older :
+  assert property (@(posedge clk) disable iff (!rst_n) id_wait_ok);
+
   a_issue_id_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_slots_issued_valid |-> issue_in_order);
@@ -193,5 +212,7 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .slot_ready                (slot_ready),
     .eligible                  (eligible),
     .pick_onehot               (pick_onehot),
-    .older                     (older)
+    .older                     (older),
+    .id_wait_q                 (id_wait_q),
+    .id_wait_slot_q            (id_wait_slot_q)
 );

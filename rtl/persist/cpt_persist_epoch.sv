@@ -298,10 +298,15 @@ module cpt_persist_epoch
     end
   endfunction
 
-  assign current_next = current_q + PEPOCH_W'(epoch_close);
-  assign after_failed = epochs_after(failed_q, current_next);
-  assign after_b      = epochs_after(egress_epoch_b_epoch, current_next);
-  assign after_expiry = epochs_after(egress_epoch_expiry_epoch, current_next);
+  // Both values of the next E are tried, and the barrier handshake, which
+  // comes late in the cycle, only selects.
+  assign current_next = current_q + 1'b1;
+  assign after_failed = epoch_close ? epochs_after(failed_q, current_next) :
+      epochs_after(failed_q, current_q);
+  assign after_b = epoch_close ? epochs_after(egress_epoch_b_epoch, current_next) :
+      epochs_after(egress_epoch_b_epoch, current_q);
+  assign after_expiry = epoch_close ? epochs_after(egress_epoch_expiry_epoch, current_next) :
+      epochs_after(egress_epoch_expiry_epoch, current_q);
 
   always_comb begin
     if (!hold_d) begin

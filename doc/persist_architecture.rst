@@ -135,22 +135,28 @@ Each of the 16 slots is free, filling, ready or issued. The ingress takes a
 free slot at the AW handshake (filling), marks it ready at its last beat, the
 egress takes it as the pick (issued), and the last downstream beat frees it. A
 slot answered locally is freed in the cycle the egress takes it, so the egress
-frees at most one slot per cycle. The write record (``pslot_write_t``: AW
-fields, epoch, persistent, malformed) sits in a clock-gated bank per slot,
-written only at allocation. A discard bit beside it marks a persistent write
-that hold has turned into a local answer.
+frees at most one slot per cycle. The write record (AW fields, epoch,
+persistent, malformed) sits in a clock-gated bank per slot, written only at
+allocation. It keeps two bits of AWLEN and one of AWBURST (WRAP or INCR),
+because a write that is not malformed has AWLEN 0 to 3 and one of those two
+bursts, and the AW of a malformed write never leaves. The full
+``pslot_write_t`` is rebuilt at the bank's output. A discard bit beside it
+marks a persistent write that hold has turned into a local answer.
 
-Two 16 x 16 matrices order the slots, both written when a slot is allocated:
+Two structures order the slots, both written when a slot is allocated:
 
-- The age matrix. Row i holds the slots older than slot i, that is every
-  slot taken when i was allocated, and column i is cleared, because a new slot
-  is younger than all the others.
-- The dependency matrix. Row i holds the older slots of the same ID that have
-  not been issued yet. An issue clears its column, so a row empties exactly
-  when every earlier write of that ID has been issued. A slot issued in the
-  cycle another is allocated is left out of the new row.
+- The age order, one bit for each of the 120 pairs of slots, set when the
+  lower-numbered slot is the older. A new slot is older than no slot in use.
+  Row i of the full matrix (the slots older than slot i) is read from these
+  bits and their complements, and is meaningful only in the columns of slots
+  in use.
+- The same-ID wait. Writes of one ID issue in allocation order, so a new slot
+  waits only for the youngest older slot of its ID that has not been issued.
+  We keep that slot's number and a wait bit per slot, and the wait bit clears
+  when that slot issues. If it issues in the very cycle of the allocation, the
+  new slot does not wait at all.
 
-A slot is eligible when it is ready, its dependency row is empty, it is not
+A slot is eligible when it is ready, its wait bit is clear, it is not
 the registered pick, and it passes the epoch rule:
 
 .. list-table::
@@ -167,16 +173,16 @@ the registered pick, and it passes the epoch rule:
      - its epoch equals D, and D is not an epoch that hold discards
 
 The pick is the eligible slot whose age row has no eligible bit. It is
-computed from flops only (slot state, matrices, D and the discard mask from
-the epoch unit) and registered, and the registered pick stays until the egress
-takes it. The pick leaves out the slot it already names, so a pick taken in
-cycle t is never offered again in t+1, although its issued state only shows
-from t+1. The index and the local flag go to the egress with the record,
+computed from flops only (slot state, age order, wait bits, D and the discard
+mask from the epoch unit) and registered, and the registered pick stays until
+the egress takes it. The pick leaves out the slot it already names, so a pick
+taken in cycle t is never offered again in t+1, although its issued state only
+shows from t+1. The index and the local flag go to the egress with the record,
 which is read from the bank through the registered index.
 
 For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
 are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its
-dependency row, although it has no epoch rule of its own. When D moves to 5,
+wait bit, although it has no epoch rule of its own. When D moves to 5,
 slot 3 becomes eligible in the next cycle, is picked, and once the egress takes
 it slot 7 is free to go.
 
@@ -249,8 +255,10 @@ starts a new one.
 
 While hold lasts, the epoch unit drives a 16-bit discard mask, set for every
 epoch after F. The mask is a register, computed from the next values of hold,
-F and E, so the slot table's pick reads it from flops. Because E does not move
-in hold and every live epoch lies between D and E, the epochs after F are
+F and E, so the slot table's pick reads it from flops. The mask is computed
+for E and for E + 1, and a barrier handshake in the cycle only selects between
+the two, because that handshake settles late in the cycle. Because E does not
+move in hold and every live epoch lies between D and E, the epochs after F are
 F + 1 to E, and once D has passed F they are every live epoch. A flop
 remembers that D has passed F, so that F stays put should another failure be
 reported. The mask does three things:
@@ -280,7 +288,10 @@ an epoch the mask leaves alone, that exactly one eligible slot is the oldest,
 and that the pick stays until taken, names a ready slot and is what the egress
 issues. It keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
-ID. The epoch checker counts owed writes from the unit's inputs, apart from
+ID, that the age order of every two slots in use follows allocation order,
+that a waiting slot names an older slot of its ID not yet issued, and that a
+write that is not malformed fits the short record (AWLEN below 4, INCR or
+WRAP). The epoch checker counts owed writes from the unit's inputs, apart from
 the unit's own counts, and asserts that every epoch with writes owed lies
 between D and E, that at most ten epochs are live, that D and E move by one
 at most, that every persistent B and expiry is of epoch D, and that barrier
@@ -416,19 +427,25 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gave 13,810 cells without the three register-file
-macros on commit b92274c, against the specification's budget of 12,000, with a
-worst setup slack of +57.4 ps at 575 MHz (ideal clock). The budget is missed
-by about 1,800 cells. With ``PERSIST_KEEP=1``, which keeps the units apart and
-so gives up some optimization across them, the same commit gave 14,434 cells:
-the slot table 5,109, the egress 4,400, the epoch unit 1,807, the registers
-1,799 and the ingress 1,290. Its worst kept path, -19.1 ps, is inside the epoch
-unit, and the egress has +15.5 ps.
+``make synth-persist`` gave 12,490 cells without the three register-file
+macros on commit 8888b5d, against the specification's budget of 12,000, with a
+worst setup slack of +16.6 ps at 575 MHz (ideal clock), on ``discard_epoch``
+in the epoch unit. The budget is missed by about 490 cells. On 28c8908, before
+the slot table and egress reductions, the same target gave 13,810 cells.
 
-In the slot table 1,456 cells are the record flops and 512 flops hold the age
-and dependency matrices. The rest is the slot state, the eligibility and pick,
-the same-ID compare at allocation and the 16-way select of the picked record
-for the egress.
+With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
+optimization across them, commit 8888b5d gave 12,999 cells: the slot table
+4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the
+ingress 1,352. Its worst kept path, +50.6 ps, is in the egress, and the epoch
+unit has +193.6 ps. Note that the kept figures move from run to run of the
+same unit source (the slot table gave 4,084 in another run), while two flat
+runs of one source gave the same result. The flat epoch path also moves a long
+way with changes in other units.
+
+In the slot table 1,344 cells are the record flops (16 records of 84 bits),
+120 flops hold the age order and 80 the same-ID waits. The rest is the slot
+state, the eligibility and pick, the same-ID search at allocation and the
+16-way select of the picked record for the egress.
 
 In the egress most of the area is the tracker queue (32 entries of 15 bits, valid included,
 with a three-way input each), its four 32-entry searches and the two-entry

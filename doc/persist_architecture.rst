@@ -359,12 +359,19 @@ in four cycles. A local answer (malformed, or discarded in hold) waits for the
 AW register to empty too, so it never passes an older write of its ID whose AW
 is still waiting for ``mem_awready``.
 
-The W side reads the buffer one beat per cycle. The read data of cycle t is
-written into a two-entry output queue in t+1, whose head drives ``mem_w``. A
-read starts when the queue and the read in flight leave room, counting the beat
-that leaves in the same cycle, so back-to-back beats and back-to-back writes
-both run at one beat per cycle without a bubble. WLAST downstream is made from
+The W side takes one beat per cycle from the job queue. A beat taken in cycle
+t joins a two-entry output queue in t+1, whose head is ``mem_w``. A beat is
+taken when the queue and the beat in flight leave room, counting the beat that
+leaves in the same cycle, so back-to-back beats and back-to-back writes both
+run at one beat per cycle without a bubble. WLAST downstream is made from
 AWLEN. The last beat's handshake frees its slot.
+
+The output queue holds only the buffer address and the last flag of each beat.
+In every cycle we read the buffer for the beat that will head the queue in the
+next cycle, so the read data drives ``mem_w`` directly. A beat that waits for
+``mem_wready`` is read again in each cycle it waits. Its slot is not freed
+before its last beat leaves, so the repeated read returns the same data. The
+top checker allows a beat position to be read twice only for this repeat.
 
 Trackers are a queue of 32 entries in issue order. An entry holds ID, epoch,
 persistent, expired and the response, with valid, done and first bits beside
@@ -431,7 +438,10 @@ Cells and timing
 macros on commit 8888b5d, against the specification's budget of 12,000, with a
 worst setup slack of +16.6 ps at 575 MHz (ideal clock), on ``discard_epoch``
 in the epoch unit. The budget is missed by about 490 cells. On 28c8908, before
-the slot table and egress reductions, the same target gave 13,810 cells.
+the slot table and egress reductions, the same target gave 13,810 cells. The
+egress output queue without data (8bf403c) accounts for about 500 of them:
+the same target gave 12,731 cells and +18.8 ps on 8bf403c, and 13,233 cells
+and +7.1 ps on the commit before it.
 
 With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
 optimization across them, commit 8888b5d gave 12,999 cells: the slot table
@@ -448,5 +458,6 @@ state, the eligibility and pick, the same-ID search at allocation and the
 16-way select of the picked record for the egress.
 
 In the egress most of the area is the tracker queue (32 entries of 15 bits, valid included,
-with a three-way input each), its four 32-entry searches and the two-entry
-W output queue of 149 bits.
+with a three-way input each) and its four 32-entry searches. The W output
+queue holds 7 bits an entry, because the beat data is read again from the
+buffer while it waits.

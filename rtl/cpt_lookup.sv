@@ -62,6 +62,14 @@ module cpt_lookup
     SLOT_SEND = 3'd5
   } slot_state_e;
 
+  // States that other slots and ports read, kept decoded in flops of their own
+  typedef struct packed {
+    logic free;
+    logic miss;
+    logic resp;
+    logic send;
+  } slot_class_t;
+
   // Request fields for the permission check
   typedef struct packed {
     access_e access;
@@ -213,6 +221,15 @@ module cpt_lookup
     return picked;
   endfunction
 
+  function automatic slot_class_t slot_class(input slot_state_e state);
+    slot_class_t decoded;
+    decoded.free = state == SLOT_FREE;
+    decoded.miss = state == SLOT_MISS;
+    decoded.resp = state == SLOT_RESP;
+    decoded.send = state == SLOT_SEND;
+    return decoded;
+  endfunction
+
   function automatic logic [SLOT_W-1:0] slot_index(input logic [NUM_SLOTS-1:0] onehot);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -227,6 +244,8 @@ module cpt_lookup
   // Slot control
   slot_state_e [NUM_SLOTS-1:0] slot_state_q;
   slot_state_e [NUM_SLOTS-1:0] slot_state_d;
+  slot_class_t [NUM_SLOTS-1:0] slot_class_q;
+  slot_class_t [NUM_SLOTS-1:0] slot_class_d;
   logic [NUM_SLOTS-1:0][PORT_W-1:0] slot_port_q;
   logic [NUM_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] slot_older;
@@ -332,10 +351,10 @@ module cpt_lookup
   // response as far as a shootdown is concerned.
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      slot_free[i] = slot_state_q[i] == SLOT_FREE;
-      slot_miss[i] = slot_state_q[i] == SLOT_MISS;
-      slot_waiting[i] = slot_state_q[i] == SLOT_RESP;
-      lookup_sd_resp_pending[i] = slot_state_q[i] inside {SLOT_RESP, SLOT_SEND} ||
+      slot_free[i] = slot_class_q[i].free;
+      slot_miss[i] = slot_class_q[i].miss;
+      slot_waiting[i] = slot_class_q[i].resp;
+      lookup_sd_resp_pending[i] = slot_class_q[i].resp || slot_class_q[i].send ||
           (walk_answer_valid_q && walk_answer_slots_q[i]);
     end
   end
@@ -719,11 +738,13 @@ module cpt_lookup
       logic at_s2;
       at_s2 = valid_s2_q && slot_s2_q == SLOT_W'(i);
       slot_state_d[i] = slot_state_q[i];
+      slot_class_d[i] = slot_class_q[i];
       slot_write[i] = 1'b0;
       unique case (slot_state_q[i])
         SLOT_FREE: begin
           if (slot_alloc[i]) begin
             slot_state_d[i] = SLOT_PIPE;
+            slot_class_d[i] = slot_class(SLOT_PIPE);
           end
         end
         SLOT_PIPE: begin
@@ -731,34 +752,42 @@ module cpt_lookup
             slot_write[i] = 1'b1;
             if (miss_s2) begin
               slot_state_d[i] = SLOT_MISS;
+              slot_class_d[i] = slot_class(SLOT_MISS);
             end else begin
               slot_state_d[i] = resp_load_pipe[slot_port_q[i]] ? SLOT_SEND : SLOT_RESP;
+              slot_class_d[i] = resp_load_pipe[slot_port_q[i]] ? slot_class(SLOT_SEND) :
+                  slot_class(SLOT_RESP);
             end
           end
         end
         SLOT_MISS: begin
           if (slot_to_walker[i]) begin
             slot_state_d[i] = SLOT_WALK;
+            slot_class_d[i] = slot_class(SLOT_WALK);
           end
         end
         SLOT_WALK: begin
           if (slot_answered[i]) begin
-            slot_state_d[i] = SLOT_RESP;
             slot_write[i] = 1'b1;
+            slot_state_d[i] = SLOT_RESP;
+            slot_class_d[i] = slot_class(SLOT_RESP);
           end
         end
         SLOT_RESP: begin
           if (resp_send[slot_port_q[i]][i]) begin
             slot_state_d[i] = SLOT_SEND;
+            slot_class_d[i] = slot_class(SLOT_SEND);
           end
         end
         SLOT_SEND: begin
           if (resp_release[slot_port_q[i]][i]) begin
             slot_state_d[i] = SLOT_FREE;
+            slot_class_d[i] = slot_class(SLOT_FREE);
           end
         end
         default: begin
           slot_state_d[i] = SLOT_FREE;
+          slot_class_d[i] = slot_class(SLOT_FREE);
         end
       endcase
 
@@ -786,8 +815,10 @@ module cpt_lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_state_q <= {NUM_SLOTS{SLOT_FREE}};
+      slot_class_q <= {NUM_SLOTS{slot_class(SLOT_FREE)}};
     end else begin
       slot_state_q <= slot_state_d;
+      slot_class_q <= slot_class_d;
     end
   end
 

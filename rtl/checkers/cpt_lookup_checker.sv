@@ -40,6 +40,7 @@ module cpt_lookup_checker
     input logic      [NUM_SLOTS-1:0] walk_answer_slots_q,
 
     input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
+    input logic [NUM_SLOTS-1:0][3:0] slot_class_q,
     input logic [NUM_SLOTS-1:0] slot_alloc,
     input logic [NUM_SLOTS-1:0] slot_port_q,
     input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q,
@@ -250,6 +251,13 @@ module cpt_lookup_checker
     a_state_legal :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_state_q[i] <= SLOT_SEND)
     else note_failure("a_state_legal");
+
+    // Decoded copy, fields free, miss, resp and send from the top
+    a_class_decode :
+    assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_class_q[i] == {
+      !slot_busy[i], slot_miss[i], slot_waiting[i], slot_send[i]
+    })
+    else note_failure("a_class_decode");
   end
 
   a_pipe_slots :

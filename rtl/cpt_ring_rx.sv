@@ -3,9 +3,10 @@
 // Builds commands from upstream flits into a two-place buffer and hands them
 // to the ring node from the head. A command still arriving is built in the
 // free place, and upstream is refused only while both places hold complete
-// commands. A start flit in the middle of a command drops the partial one, and
-// page flits with no header are taken and dropped, so a neighbour's reset
-// cannot shift the framing.
+// commands. The head's header has a register of its own, so that the node's
+// decisions on it start from flops. A start flit in the middle of a command
+// drops the partial one, and page flits with no header are taken and dropped,
+// so a neighbour's reset cannot shift the framing.
 
 module cpt_ring_rx
   import cpt_pkg::*;
@@ -46,27 +47,31 @@ module cpt_ring_rx
     PART_FIRST
   } part_e;
 
-  logic                                    running_q;
-  logic                                    head_q;
-  logic  [       1:0]                      count_q;
-  part_e                                   part_q;
-  logic                                    take;
-  logic                                    build_place;
-  logic  [       2:0]                      flit_op;
-  logic                                    take_header;
-  logic                                    take_first;
-  logic                                    take_last;
-  logic                                    complete;
+  logic                                     running_q;
+  logic                                     head_q;
+  logic  [                1:0]              count_q;
+  part_e                                    part_q;
+  logic                                     take;
+  logic                                     build_place;
+  logic  [                2:0]              flit_op;
+  logic                                     take_header;
+  logic                                     take_first;
+  logic                                     take_last;
+  logic                                     complete;
 
-  logic  [PLACES-1:0][FLIT_W-1:HEADER_LSB] header_q;
-  logic  [PLACES-1:0][        FIRST_W-1:0] first_flit_q;
-  logic  [PLACES-1:0][           PN_W-1:0] last_page_q;
-  logic  [PLACES-1:0]                      header_write;
-  logic  [PLACES-1:0]                      first_write;
-  logic  [PLACES-1:0]                      last_write;
-  logic  [PLACES-1:0]                      header_clk;
-  logic  [PLACES-1:0]                      first_clk;
-  logic  [PLACES-1:0]                      last_clk;
+  logic  [FLIT_W-1:HEADER_LSB]              head_header_q;
+  logic  [FLIT_W-1:HEADER_LSB]              spare_header_q;
+  logic                                     header_to_head;
+  logic                                     header_to_spare;
+  logic                                     head_header_load;
+  logic                                     head_header_clk;
+  logic                                     spare_header_clk;
+  logic  [         PLACES-1:0][FIRST_W-1:0] first_flit_q;
+  logic  [         PLACES-1:0][   PN_W-1:0] last_page_q;
+  logic  [         PLACES-1:0]              first_write;
+  logic  [         PLACES-1:0]              last_write;
+  logic  [         PLACES-1:0]              first_clk;
+  logic  [         PLACES-1:0]              last_clk;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,17 +117,39 @@ module cpt_ring_rx
     end
   end
 
-  // Buffer places
-  for (genvar p = 0; p < PLACES; p++) begin : g_place
-    assign header_write[p] = take_header && (build_place == 1'(p));
-    assign first_write[p]  = take_first && (build_place == 1'(p));
-    assign last_write[p]   = take_last && (build_place == 1'(p));
+  // Headers. A header is built at the head while the buffer is empty or
+  // its head leaves in the same cycle, and otherwise in the spare register,
+  // which moves to the head when the head leaves. The head's data select
+  // leaves out the pop, which arrives late, because a header taken without a
+  // pop goes to the head only into an empty buffer.
+  assign header_to_head   = take_header && ((count_q == 2'd0) || rx_head_pop);
+  assign header_to_spare  = take_header && (count_q != 2'd0) && !rx_head_pop;
+  assign head_header_load = header_to_head || rx_head_pop;
 
-    cpt_clock_gate u_header_gate (
-        .clk      (clk),
-        .enable   (header_write[p]),
-        .gated_clk(header_clk[p])
-    );
+  cpt_clock_gate u_head_header_gate (
+      .clk      (clk),
+      .enable   (head_header_load),
+      .gated_clk(head_header_clk)
+  );
+
+  cpt_clock_gate u_spare_header_gate (
+      .clk      (clk),
+      .enable   (header_to_spare),
+      .gated_clk(spare_header_clk)
+  );
+
+  always_ff @(posedge head_header_clk) begin
+    head_header_q <= take_header ? ring_in_flit[FLIT_W-1:HEADER_LSB] : spare_header_q;
+  end
+
+  always_ff @(posedge spare_header_clk) begin
+    spare_header_q <= ring_in_flit[FLIT_W-1:HEADER_LSB];
+  end
+
+  // First and last flits, by place
+  for (genvar p = 0; p < PLACES; p++) begin : g_place
+    assign first_write[p] = take_first && (build_place == 1'(p));
+    assign last_write[p]  = take_last && (build_place == 1'(p));
 
     cpt_clock_gate u_first_gate (
         .clk      (clk),
@@ -136,13 +163,8 @@ module cpt_ring_rx
         .gated_clk(last_clk[p])
     );
 
-    logic [FLIT_W-1:HEADER_LSB] place_header_q;
     logic [FIRST_W-1:0] place_first_q;
     logic [PN_W-1:0] place_last_q;
-
-    always_ff @(posedge header_clk[p]) begin
-      place_header_q <= ring_in_flit[FLIT_W-1:HEADER_LSB];
-    end
 
     always_ff @(posedge first_clk[p]) begin
       place_first_q <= ring_in_flit[FIRST_W-1:0];
@@ -152,14 +174,13 @@ module cpt_ring_rx
       place_last_q <= ring_in_flit[PN_W-1:0];
     end
 
-    assign header_q[p] = place_header_q;
     assign first_flit_q[p] = place_first_q;
-    assign last_page_q[p] = place_last_q;
+    assign last_page_q[p]  = place_last_q;
   end
 
   // Head
   assign rx_head_valid = count_q != '0;
-  assign rx_head_header = {header_q[head_q], HEADER_LSB'(0)};
+  assign rx_head_header = {head_header_q, HEADER_LSB'(0)};
   assign rx_head_first_page = first_flit_q[head_q][PN_W-1:0];
   assign rx_head_starve = first_flit_q[head_q][PN_W+:MASK_W];
   assign rx_head_last_page = last_page_q[head_q];

@@ -651,8 +651,8 @@ and the README lists each measured figure with its make target.
    * - Standard cells, SRAM excluded
      - 38,000
      - Clock gates on the enabled banks, context indices in the flop arrays,
-       valid bits in row groups. ``make synth`` gives 38,159, so the target
-       is missed by 159 cells (doc/known_issues.rst)
+       valid bits in row groups, per-level walk-cache tags. ``make synth``
+       gives 37,031
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -683,22 +683,15 @@ which the stock ASAP7 flow marks as don't-use.
 Cells by unit
 ~~~~~~~~~~~~~
 
-The flat ``make synth`` run is the figure of record: 38,159 cells. The table
+The flat ``make synth`` run is the figure of record: 37,031 cells. The table
 splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
-below kept, which gives 39,501 cells in all, because synthesis cannot optimize
+below kept, which gives 38,034 cells in all, because synthesis cannot optimize
 across the kept borders. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
-is the current design at the high effort that ``make synth`` now uses. The
-rows of the lookup front end, the range walker and the register block come
-from a later run of the same command (39,391 cells in all), after the slot
-payload, the last-page and the range-walker split changes. That run keeps
-``cpt_range_walker`` with its two submodules inside it, because keeping them
-apart adds about 200 cells at the new borders (2,492 in all).
-Rows of the walk caches, the page walker, the walk step and the AXI master come
-from a later run of the same command after the walk caches got per-level tags
-and the walker its fill register, which gave 38,385 cells in all. In that run
-the probe and fill pipeline (``cpt_walk_probe``) is not kept and counts with the
+is the current design at the high effort that ``make synth`` now uses. In that
+run ``cpt_range_walker`` holds its two submodules, because keeping them apart
+adds about 200 cells at the new borders, and ``cpt_walk_probe`` counts with the
 page walker.
 
 .. list-table::
@@ -712,7 +705,7 @@ page walker.
    * - Range TLB (``cpt_range_tlb``, ``cpt_plru_tree``)
      - 9,600
      - 10,712
-     - 9,438
+     - 9,419
    * - Range walker (``cpt_range_walker`` with its ``cpt_range_node_decode``
        and ``cpt_range_grange``)
      - 2,100
@@ -721,55 +714,55 @@ page walker.
    * - Shootdown engine (``cpt_shootdown``)
      - 800
      - 766
-     - 677
+     - 684
    * - Page TLB (``cpt_page_tlb`` and its two ``cpt_page_tlb_valid``)
      - 3,900
      - 6,814
-     - 3,013
+     - 2,927
    * - Page TLB invalidation (``cpt_page_tlb_inv`` with its match units)
      - 1,200
      - 1,329
-     - 1,046
+     - 1,089
    * - 1 GiB array (``cpt_giga_array``)
      - 1,900
      - 2,657
-     - 1,563
+     - 1,534
    * - Stage-1 walk cache (``cpt_walk_cache``)
      - 2,700
      - 3,990
-     - 2,617
+     - 2,603
    * - G-stage walk cache (``cpt_walk_cache``)
      - 2,700
      - 4,221
-     - 2,838
+     - 2,822
    * - Page walker (``cpt_page_walker`` with ``cpt_walk_probe``)
      - 3,500
      - 3,924
-     - 3,561
+     - 3,615
    * - Walk step (``cpt_walk_step``)
      - 800
      - 821
-     - 700
+     - 690
    * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
      - 700
      - 736
-     - 710
+     - 714
    * - Lookup front end (``cpt_lookup``)
      - 4,200
      - 5,312
-     - 4,589
+     - 4,698
    * - Context table (``cpt_context_table``)
      - 1,500
      - 2,168
-     - 1,240
+     - 1,247
    * - Ring node (``cpt_ring_node``, ``cpt_ring_rx``)
      - 2,900
      - 3,069
-     - 2,804
+     - 2,713
    * - Register block (``cpt_regs``)
      - 1,000
      - 1,070
-     - 934
+     - 950
 
 The G-stage walk cache, the page walker, the lookup, the range walker and the
 AXI master with the fill queue are still over their budgets, and

@@ -6,12 +6,9 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The cell target is missed. ``make synth`` (slow corner, RVT) gives 38,159 standard cells for the whole block against 38,000. The largest items are the range TLB (about 9,700, with 4,320 entry flops and 64 comparators), the two walk caches (about 7,300 together), and the lookup slots. Two measured savings are already in (the sampled context copy in the front end and the walk caches' duplicate-check comparators, about 5,000 cells together). The next candidates are one walk cache shared by both stages (about 2,500, with the reads-per-walk figure to be measured again) and the range TLB's offsets and permissions in a register file (about 2,400, at one more cycle per range hit).
-- The clock is not met before layout. ``make synth`` reports 131 endpoints that miss 1,739 ps in its static report without buffering, by up to 43.0 ps, and its own layout estimate meets the clock with 7 ps to spare. There are 71 in the page walker: the walk caches' valid bits and entry clock-gate enables, reached from the read return through the walk select, the PTE checks and the fill strobe, and the stage-1 cache's result register, reached from the probe's walk select through the compare and pick. The other 60 are the ring node's command queue, written from the register block's base-plus-length add (37 ps short). Small RTL changes in any unit move these figures by tens of picoseconds either way, because synthesis trades area for the slack it sees across the block. The last routed layout of ``make pnr`` met the clock at both corners (README), because the router's repairs (resizing, rebuilt logic cones and clock skew) recovered the paths that synthesis reported short at that time.
-- The front end's ``cpt_lookup`` measures 4,781 cells in ``make synth SYNTH_KEEP="..."`` with every unit kept, against the 4,200 it was given of the block's cell budget (``cpt_context_table`` measures 1,312 against 1,500). Measured by removing each part from a scratch copy, the largest remaining items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900), the 332-bit snapshot with its change compare (about 440 for the compare) and the clearing of faulted fields at the ports (about 160). Each is needed by the interface or by the per-slot permission check, so no further saving was found without a change of behaviour.
-- The register block's conversion of base and length to the last page, written straight into the ring node's queue, is the slowest path of the ring node and the register block: 37 ps short in the flat ``make synth``. Registering the sum in the APB setup phase would give it a cycle, for about 40 cells, and was not done. Both units are within their cell budgets in the kept run of doc/architecture.rst (956 and 2,804 cells).
-- The walk caches miss their unit budget of 2,700 cells each in ``make synth`` with every unit kept (``SYNTH_KEEP``, the table in doc/architecture.rst): 3,286 for the stage-1 cache and 3,603 for the G-stage cache. Both still store every tag at the widest prefix their levels need (the stage-1 cache only drops the bits below level 1). Tags as wide as each level's prefix need entries set aside per level, which changes what the caches hold and how they replace, so it needs a design review and a new reads-per-walk measurement, and it was not done. The AXI master and fill queue (413 and 298) are 11 cells over their joint budget of 700 in the same run. In the flat run the walker's event path (read return, walk select, PTE checks and walk-cache fill strobe) misses the clock, as listed above.
-- The range walker is over its unit cell budget: 2,302 cells against 2,100 with every unit kept (doc/architecture.rst), where the range TLB measures 9,438 against 9,600. With only the range units kept (``make synth SYNTH_KEEP="cpt_range_tlb cpt_range_walker cpt_shootdown"``) the range TLB measured 9,690 to 9,890 and the walker 2,170 to 2,450, over several runs whose RTL differed in other units only or in small ways, because synthesis trades area for the slack it sees. Most of the range TLB is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. The range TLB's stage-1 path (key register, comparators, select) has little margin in the static report, from 8 ps short to 55 ps to spare between runs.
+- The clock is not met before layout, by 4.7 ps. ``make synth`` (slow corner, RVT, 37,031 cells) reports two endpoints that miss 1,739 ps in its static report without buffering: the page walker's start pick (``start_replay_q``, -4.7 ps), reached from the read return through the walk-state update, and one bit of the 1 GiB array's stage-2 hit register (-0.4 ps), reached from the context table's recompute flag. Three rounds of fixes are in (walk-cache fills and the stage-1 probe page registered, the last-page sum split over the APB phases, the lookup's slot classes decoded in flops and the ring receive buffer's head header in a register of its own). They took the figure from -43.0 ps on 131 endpoints to -4.7 ps on two, but each round moved other paths by tens of picoseconds, because synthesis trades area for the slack it sees across the block. Working out the walker's start pick for both outcomes of the event (restart or not) and choosing at the end would take the first path apart, and was not done. The layout figures of ``make pnr`` are in the README.
+- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``), though the flat block (37,031) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,698 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,294 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,822 against 2,700 (the stage-1 cache meets its share at 2,603): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,615 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 714 against 700.
+- The range TLB is the largest unit (9,419 cells kept). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key register, comparators, select) has little margin and moves between runs.
 
 Features and checks not done
 ----------------------------
@@ -29,7 +26,30 @@ Weaknesses found by review and tests
 - When a 2 MiB entry is filled into way 3, 4 KiB entries of the same region in ways 0 to 2 are not removed. Both translate the same memory, so a hit on either is correct, but the space is wasted until replacement. Walk-cache fills likewise do not look for an older copy of the same step.
 - Purge-marker numbers wrap at 16 bits, which could repeat a number only after 65,536 markers while an older one is still on the ring. No test covers it. The resend interval of 65,536 cycles (TIMEOUT 0) assumes a marker's round trip is shorter, about 29,000 cycles at worst by estimate.
 - No directed test holds a 1 GiB fill in the walker's fill queue across a context change (review finding FE-1). The context table relies on such a fill never meeting a new snapshot, and its checker asserts this in every test, but only the random context switches reach the case.
-- The top-level testbench's L1-invalidate monitor credits an invalidate to the lowest-numbered open command whose widened L1 span matches. When two open commands widen to the same span (an INV_RANGE from the queue and a fence in the same 512 GiB region), a fence can be reported as completed before its own invalidate. ``shootdown_random`` seeds 1 and 2 failed this way at intermediate commits of the walker's timing changes (a488289 and ffa4f41) and pass on the current design, so the ambiguity is latent and the monitor is not yet fixed.
+- The top-level L1-invalidate monitor pairs an invalidate that matches both the open fence and an open queue command by the next event at the ports: ``fence_done`` settles it for the fence, the next invalidate or the queue command's forwarding on the ring for the queue command. The test ``l1_inv_pairing`` reaches the first outcome eight times, but no test reaches the second, because holding an L1 response long enough for a fence to be accepted during a queue command's drain breaks the 16-cycle acceptance that the 300-cycle figure assumes. Until the pairing is settled (up to 10 cycles in ``l1_inv_pairing``) the command's old translations are not retired, so a response accepted in that window with an old translation is not flagged. The monitor also relies on a fence's ``fence_done`` coming before the engine raises its next invalidate, which the specification states as an order but not as a cycle figure, and it still matches a queue command to the oldest matching open one, not strictly the oldest.
 - The top-level check of range hits allows a hit from any descriptor of a leaf node that was read after the last completed command covering it was issued, not only from the descriptor that the search used, and it accepts a hit from a command still in flight. A range entry that wrongly survives a command is therefore caught only where no later search read its leaf before the lookup, which the directed tests ``range_top`` and ``range_vsg`` arrange.
 - The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.
-- The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each, which is most of the time of ``make test``.
+- The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each on an idle machine, which is most of the time of ``make test``. On a machine loaded by other work the top-level build once passed 1,800 s and every top-level Verilator run was reported as failed without running, so the build limit is now 3,600 s (``BUILD_LIMIT`` in the Makefile).
+- With eight misses at once and G 4 KiB pages, the per-level walk caches give 5.94 reads per nested walk against 5.09 for the former unified cache (``nested_targets_concurrent``, review finding WC-3), because four walks in step can push the hot G level-1 pointer out of its four-entry group. A fill that becomes visible one cycle late can cost a walk in the same 2 MiB region 2 to 5 reads (WC-4). Both stay within the target of 8.
+- The walk-cache unit testbench's model follows the G-stage layout only. The stage-1 layout is checked by its bound checker and the hit-level counts.
+- ``cpt_lookup.sv`` has about 680 lines of logic, past the house limit of about 600, and was not split.
+- Several RTL files differ from Verible's default format in a few lines (among them ``cpt_top.sv``, ``cpt_pkg.sv`` and, in the persist-ordering controller, the epoch unit, the slot table and their checkers).
+
+Persist-ordering controller
+---------------------------
+
+- The cell budget is missed. ``make synth-persist`` gives 12,490 standard cells without the three register-file macros against 12,000, with the worst setup slack at +16.6 ps. The kept run (``make synth-persist PERSIST_KEEP=1``, 12,999 in all) gives the slot table 4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the ingress 1,352. Two rounds of cuts are in: the slot table's age order in one bit per pair of slots, its short record and a same-ID wait slot in place of the dependency matrix, and the egress's W output queue of beat addresses in place of 149-bit data. What is left is mostly the 16 records of 84 bits with their 16-way select, the 32-entry tracker queue with its four searches, and the register block's 540 flops. A tracker free list in place of the closing-up queue and a cheaper ingress window compare were not tried.
+- The timing margin before layout is thin and moves between runs. The flat worst path (the epoch unit's discard mask from D and E) was -26.5 ps before it was split over E and E + 1 and is +16.6 ps now. A kept run once showed the slot table's pick into the egress 9.9 ps short, and another run of similar RTL +50.6 ps. No layout of the controller has been run.
+- ``make coverage`` does not run the controller's tests, so its RTL has no line or branch coverage figure.
+- An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
+- The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The epoch unit's assumption that every persistent failure is of epoch D is checked in simulation only (``a_out_at_drained``).
+- The persist-order proof (``make formal``, job ``persist_order``) runs at four slots, two port entries and 4-bit counts from one reset. It covers persist order and the drained pointer, not per-ID order, data, tags or the register block. Per-ID order rests on the checkers' ``a_issue_id_order`` and ``a_id_wait_older`` in simulation.
+- The Murphi models are small (two IDs, two or three slots and trackers, one port entry and the drain's). The message model has no cycle timing, registers or reset, and the pipeline model leaves out hold, errors, the watchdog, local answers, ORDER barriers, DRAIN and multi-beat bursts (doc/models.rst). Neither checks the rate of PR-5, which only the ``targets`` test measures. The converse of the DURABLE status check is not made: an ERROR answered in hold leaves the sticky bits set, so a later DURABLE can report an error that its own epochs did not have.
+- The reference model does not check hold entry and watchdog expiry to the exact cycle. It accepts either outcome for writes within two cycles of hold entry and skips register and interrupt compares in the eight cycles before an expiry. STATUS, IRQ_STATUS, ERROR_LOG, the counters and ``irq`` are compared only after 32 quiet cycles, and the issue, answer and ready checks use loose bounds of 24 to 40 cycles, so small latency faults are caught only by the ``targets`` test, on an idle block.
+- Random initial state reaches the controller only in Verilator. The simulator starts the same tests from X, because the test list's options reach both simulators.
+- The power-fail snapshots check which writes are durable against the epochs, not the memory contents. Data and strobes are checked beat by beat as they are forwarded.
+- Same-ID upstream B responses leave at most every other cycle, and back-to-back single-beat writes leave downstream at most one AW every two cycles, because the egress has one AW register. Line writes keep one beat per cycle.
+- The ASAP7 branch of the data-buffer wrapper is checked only by synthesis. No simulation used ``dv/gate/fakeregfile_64x64.sv``, and the macro's read output in cycles without a read is not given in its Liberty file, so the egress uses read data only in the cycle after a read.
+- The top checker's ``a_buffer_read_written`` allows one repeat read of a beat position, for a W beat stalled by ``mem_wready``. ``a_mem_w_stable`` checks that the repeated data is the same.
+- Mutant M43 (the reset value of the upstream B payload) survives and is waived, because ``l2_b`` is constrained only while ``l2_bvalid`` is high.
+- The Verilator build of the controller's testbench fails to link its C model when BUILD is an absolute path outside the checkout.

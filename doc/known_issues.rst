@@ -6,7 +6,7 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The clock is not met before layout, by 4.7 ps. ``make synth`` (slow corner, RVT, 37,031 cells) reports two endpoints that miss 1,739 ps in its static report without buffering: the page walker's start pick (``start_replay_q``, -4.7 ps), reached from the read return through the walk-state update, and one bit of the 1 GiB array's stage-2 hit register (-0.4 ps), reached from the context table's recompute flag. Three rounds of fixes are in (walk-cache fills and the stage-1 probe page registered, the last-page sum split over the APB phases, the lookup's slot classes decoded in flops and the ring receive buffer's head header in a register of its own). They took the figure from -43.0 ps on 131 endpoints to -4.7 ps on two, but each round moved other paths by tens of picoseconds, because synthesis trades area for the slack it sees across the block. Working out the walker's start pick for both outcomes of the event (restart or not) and choosing at the end would take the first path apart, and was not done. The layout figures of ``make pnr`` are in the README.
+- The clock is not met before layout, by 4.7 ps. ``make synth`` (slow corner, RVT, 37,031 cells) reports two endpoints that miss 1,739 ps in its static report without buffering: the page walker's start pick (``start_replay_q``, -4.7 ps), reached from the read return through the walk-state update, and one bit of the 1 GiB array's stage-2 hit register (-0.4 ps), reached from the context table's recompute flag. Three rounds of fixes are in (walk-cache fills and the stage-1 probe page registered, the last-page sum split over the APB phases, the lookup's slot classes decoded in flops and the ring receive buffer's head header in a register of its own). They took the figure from -43.0 ps on 131 endpoints to -4.7 ps on two, but each round moved other paths by tens of picoseconds, because synthesis trades area for the slack it sees across the block. Working out the walker's start pick for both outcomes of the event (restart or not) and choosing at the end would take the first path apart, and was not done. The routed layout of ``make pnr`` on the same design meets the clock at both corners, with 60.5 ps of setup slack at WC (README).
 - Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``), though the flat block (37,031) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,698 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,294 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,822 against 2,700 (the stage-1 cache meets its share at 2,603): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,615 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 714 against 700.
 - The range TLB is the largest unit (9,419 cells kept). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key register, comparators, select) has little margin and moves between runs.
 

@@ -52,14 +52,10 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a CI run (``bash
-.ci/run``) on a clean clone of commit 60fe887: 11 builds and 50 runs, every one
-of which passed. All 20 cover points of the checkers were hit.
-
-The latest run of ``make coverage``, on commit 04cd2e2 with the range tests and
-the replays, built 11 testbenches and ran 64 runs, every one of which passed.
-It gave 100.0% of lines (587 of 587) and 99.5% of branches (618 of 621). The
-three branches not taken are in ``cpt_range_walker.sv``, and all 23 cover points
-were hit. The table gives the per-file figures of the earlier run.
+.ci/run``) on a clean clone of commit d1ef763: 11 builds and 66 runs, every one of
+which passed. It gave 100.0% of lines (590 of 590) and 99.5% of branches (650
+of 653), with 3 branch points excluded. The three branches not taken are in
+``cpt_range_walker.sv``, and all 24 cover points of the checkers were hit.
 
 .. list-table::
    :header-rows: 1
@@ -75,69 +71,87 @@ were hit. The table gives the per-file figures of the earlier run.
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - ``cpt_context_table.sv``
-     - 100.0% (26/26)
-     - 100.0% (28/28)
+     - 100.0% (25/25)
+     - 100.0% (34/34)
    * - ``cpt_fill_queue.sv``
+     - 100.0% (8/8)
      - 100.0% (4/4)
-     - 100.0% (2/2)
    * - ``cpt_giga_array.sv``
-     - 100.0% (20/20)
-     - 100.0% (16/16)
-   * - ``cpt_lookup.sv``
-     - 100.0% (60/60)
-     - 100.0% (74/74)
-   * - ``cpt_page_tlb.sv``
-     - 100.0% (28/28)
-     - 100.0% (31/31)
-   * - ``cpt_page_tlb_inv.sv``
-     - 100.0% (23/23)
+     - 100.0% (21/21)
      - 100.0% (18/18)
+   * - ``cpt_lookup.sv``
+     - 100.0% (80/80)
+     - 100.0% (80/80)
+   * - ``cpt_page_tlb.sv``
+     - 100.0% (21/21)
+     - 100.0% (27/27)
+   * - ``cpt_page_tlb_inv.sv``
+     - 100.0% (29/29)
+     - 100.0% (22/22)
    * - ``cpt_page_tlb_inv_match.sv``
      - 100.0% (12/12)
      - 100.0% (4/4)
+   * - ``cpt_page_tlb_valid.sv``
+     - 100.0% (9/9)
+     - 100.0% (10/10)
    * - ``cpt_page_walker.sv``
-     - 100.0% (39/39)
-     - 100.0% (62/62)
+     - 100.0% (37/37)
+     - 100.0% (58/58)
+   * - ``cpt_pkg.sv``
+     - - (0/0)
+     - - (0/0)
    * - ``cpt_plru_tree.sv``
      - 100.0% (7/7)
      - 100.0% (6/6)
    * - ``cpt_ram_1rw.sv``
-     - 100.0% (2/2)
+     - 100.0% (5/5)
      - 100.0% (4/4)
-   * - ``cpt_range_tlb.sv``
-     - 100.0% (29/29)
+   * - ``cpt_range_grange.sv``
      - 100.0% (14/14)
+     - 100.0% (14/14)
+   * - ``cpt_range_node_decode.sv``
+     - 100.0% (10/10)
+     - 100.0% (20/20)
+   * - ``cpt_range_tlb.sv``
+     - 100.0% (35/35)
+     - 100.0% (18/18)
    * - ``cpt_range_walker.sv``
-     - 100.0% (67/67)
-     - 100.0% (84/84)
+     - 100.0% (70/70)
+     - 95.8% (69/72)
    * - ``cpt_regs.sv``
-     - 100.0% (41/41)
-     - 100.0% (36/36)
+     - 100.0% (38/38)
+     - 100.0% (44/44)
    * - ``cpt_reset_sync.sv``
      - 100.0% (1/1)
      - 100.0% (2/2)
    * - ``cpt_ring_node.sv``
-     - 100.0% (29/29)
-     - 100.0% (32/32)
+     - 100.0% (39/39)
+     - 100.0% (46/46)
    * - ``cpt_ring_rx.sv``
-     - 100.0% (7/7)
-     - 100.0% (10/10)
+     - 100.0% (8/8)
+     - 100.0% (12/12)
    * - ``cpt_shootdown.sv``
      - 100.0% (31/31)
-     - 100.0% (48/48)
+     - 100.0% (50/50)
+   * - ``cpt_top.sv``
+     - - (0/0)
+     - - (0/0)
    * - ``cpt_walk_cache.sv``
-     - 100.0% (24/24)
-     - 100.0% (8/8)
+     - 100.0% (26/26)
+     - 100.0% (26/26)
+   * - ``cpt_walk_probe.sv``
+     - 100.0% (10/10)
+     - 100.0% (22/22)
    * - ``cpt_walk_step.sv``
+     - 100.0% (36/36)
      - 100.0% (34/34)
-     - 100.0% (30/30)
    * - Total
-     - 100.0% (502/502)
-     - 100.0% (535/535)
+     - 100.0% (590/590)
+     - 99.5% (650/653)
 
-``cpt_pkg.sv`` and ``cpt_top.sv`` have no points (see below). The whole
-``make coverage`` step took about eight minutes of the CI run on 8 cores, most
-of it the Verilator translation of the top-level and ring testbenches.
+``cpt_pkg.sv`` and ``cpt_top.sv`` have no points (see below). Most of the
+``make coverage`` step is the Verilator translation of the top-level and ring
+testbenches.
 
 Exclusions
 ----------

@@ -260,7 +260,9 @@ The L2 sends cache-line write-backs. A write is accepted at its AW handshake, wh
 
 A write is forwarded downstream only once all its beats have been accepted. The downstream AW carries every field of the upstream AW unchanged, including the ID. The beats follow in the order of the downstream AWs, with data and strobes unchanged and WLAST set on beat AWLEN. The interconnect must accept W beats before or after their AW, as AXI4 requires of a slave.
 
-Every accepted write gets exactly one B upstream, after its last W beat, and the B responses of one ID leave in the order in which that ID's writes were accepted. B responses of different IDs may leave in any order. BRESP is the downstream response for a forwarded write and SLVERR for a write answered locally (a malformed burst, or a persistent write discarded in hold). A downstream B with an ID that has no write outstanding downstream breaks the protocol (an assertion reports it), and a downstream B goes to the oldest outstanding write of its ID.
+Every accepted write gets exactly one B upstream, after its last W beat, and the B responses of one ID leave in the order in which that ID's writes were accepted. B responses of different IDs may leave in any order. BRESP is the downstream response for a forwarded write and SLVERR for a write answered locally (a malformed burst, or a persistent write discarded in hold). A downstream B goes to the oldest outstanding write of its ID.
+
+A downstream B whose ID has no write outstanding downstream (every forwarded write of that ID already has its B, or none was forwarded) is a fault of the interconnect. The block takes it like any other B and then drops it: nothing goes upstream, and no epoch count, error flag or hold changes. It counts in ERRORS whatever its BRESP, sets IRQ_STATUS.UNEXPECTED_B and is logged in ERROR_LOG (its ID, epoch 0, cause UNEXPECTED_B) when the log is empty. A write whose watchdog has expired is still outstanding until its late B arrives, so that B is not unexpected.
 
 Malformed bursts
 ----------------
@@ -374,12 +376,12 @@ The registers are 32 bits wide on an APB4 port with a 12-bit address. There are 
      - IRQ_STATUS
      - RW1C
      - 0
-     - [0] WRITE_ERROR, [1] TIMEOUT, [2] DRAIN_DONE, [3] MALFORMED
+     - [0] WRITE_ERROR, [1] TIMEOUT, [2] DRAIN_DONE, [3] MALFORMED, [4] UNEXPECTED_B
    * - 0x014
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0] as IRQ_STATUS
+     - [4:0] as IRQ_STATUS
    * - 0x018
      - TIMEOUT
      - RW
@@ -389,7 +391,7 @@ The registers are 32 bits wide on an APB4 port with a 12-bit address. There are 
      - ERROR_LOG
      - RW1C
      - 0
-     - [31] VALID, [9:8] CAUSE (1 TIMEOUT, 2 SLVERR, 3 DECERR), [7:4] EPOCH, [3:0] ID
+     - [31] VALID, [10:8] CAUSE (1 TIMEOUT, 2 SLVERR, 3 DECERR, 4 UNEXPECTED_B), [7:4] EPOCH, [3:0] ID
    * - 0x020
      - PERSIST_WRITES
      - RO
@@ -409,7 +411,7 @@ The registers are 32 bits wide on an APB4 port with a 12-bit address. There are 
      - ERRORS
      - RO
      - 0
-     - downstream B responses with SLVERR or DECERR, any write
+     - downstream B responses with SLVERR or DECERR, any write, and unexpected downstream B responses
    * - 0x040 + 0x10 i
      - WINDOWi_BASE_LO
      - RW
@@ -528,6 +530,8 @@ Where requests meet
      - handled as a barrier in hold
    * - a watchdog expiry and a failing B in one cycle
      - both set their flags, the log takes the B
+   * - an unexpected downstream B and a failing B or a watchdog expiry in one cycle
+     - all set their IRQ_STATUS bits and count, the log takes the failure
    * - an event and a W1C clear of its IRQ_STATUS bit or of the log in one cycle
      - the event wins
    * - a DRAIN while a drain is outstanding

@@ -510,21 +510,49 @@ synth:
 #
 # Synthesis of the block decides the layout: whole up to PNR_CELL_LIMIT cells,
 # and unit by unit past it, each unit with the same config and SDC (the top
-# itself holds only wiring and the two reset synchronizers). PNR_TOPS names
-# the tops to lay out instead. Each routed netlist is then proved equal to its
-# RTL, and the synthesized block runs the gate-level tests.
+# itself holds only wiring and the reset synchronizers). PNR_TOPS names the
+# tops to lay out instead. Each routed netlist is then proved equal to its
+# RTL, and the synthesized block runs the gate-level tests. The TLB is the
+# default block, and pnr-persist and gate-persist run the same rules on the
+# persist-ordering controller.
 
-PNR_DIR := $(BUILD)/pnr
+PNR_DIR ?= $(BUILD)/pnr
+PNR_BLOCK ?= cpt_top
+PNR_LIST ?= $(TOP_LIST)
+PNR_SDC_FILE ?= syn/cpt_top.sdc
+PNR_MACROS ?= fakeram_256x128
+PNR_UNITS ?= cpt_lookup cpt_context_table cpt_page_tlb cpt_page_walker cpt_axi_read \
+  cpt_range_tlb cpt_range_walker cpt_shootdown cpt_ring_node cpt_regs
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
 PNR_REPORT := python3 syn/pnr/report.py
 PNR_CELL_LIMIT := 40000
-PNR_UNITS := cpt_lookup cpt_context_table cpt_page_tlb cpt_page_walker cpt_axi_read \
-  cpt_range_tlb cpt_range_walker cpt_shootdown cpt_ring_node cpt_regs
 PNR_TOPS ?=
 PNR_LIMIT := 5400
 PNR_RESULTS = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
 
-.PHONY: pnr pnr-tops gate
+# Gate-level tests of the block's synthesized netlist
+GATE_DIR ?= $(BUILD)/gate
+GATE_PKG ?= rtl/cpt_pkg.sv
+GATE_MODELS ?= dv/gate/fakeram_256x128.sv
+GATE_TB_LIST ?= $(TOP_TB_LIST)
+GATE_TB_TOP ?= tb_top
+GATE_RESET_TB ?= tb_gate_reset
+GATE_TEST := random
+GATE_SEED := 1
+
+PERSIST_PNR_VARS := PNR_DIR=$(BUILD)/pnr-persist PNR_BLOCK=cpt_persist_top \
+  PNR_LIST=$(PERSIST_TOP_LIST) PNR_SDC_FILE=syn/cpt_persist_top.sdc PNR_MACROS=fakeregfile_64x64 \
+  PNR_UNITS="$(PERSIST_UNITS)" GATE_DIR=$(BUILD)/gate-persist GATE_PKG=rtl/persist/cpt_persist_pkg.sv \
+  GATE_MODELS=dv/gate/fakeregfile_64x64.sv GATE_TB_LIST=$(PERSIST_TB_LIST) GATE_TB_TOP=tb_persist \
+  GATE_RESET_TB=tb_gate_persist_reset
+
+.PHONY: pnr pnr-tops gate pnr-persist gate-persist
+
+pnr-persist:
+	@$(MAKE) --no-print-directory pnr $(PERSIST_PNR_VARS)
+
+gate-persist:
+	@$(MAKE) --no-print-directory gate $(PERSIST_PNR_VARS)
 
 pnr:
 	@for tool in $(SIGNOFF_TOOLS); do \
@@ -532,14 +560,14 @@ pnr:
 	done
 	@rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
-	@$(MAKE) --no-print-directory $(PNR_DIR)/cpt_top/synth.status
-	@if [ "$$(cat $(PNR_DIR)/cpt_top/synth.status)" != ok ]; then \
-	  echo "FAIL pnr: $$(cat $(PNR_DIR)/cpt_top/synth.status)"; exit 1; \
+	@$(MAKE) --no-print-directory $(PNR_DIR)/$(PNR_BLOCK)/synth.status
+	@if [ "$$(cat $(PNR_DIR)/$(PNR_BLOCK)/synth.status)" != ok ]; then \
+	  echo "FAIL pnr: $$(cat $(PNR_DIR)/$(PNR_BLOCK)/synth.status)"; exit 1; \
 	fi
 	@cells=$$(awk '$$1 == "cells" { c = $$2 } $$1 == "macros" { m = $$2 } END { print c - m }' \
-	  $(PNR_DIR)/cpt_top/synth/summary.txt); \
+	  $(PNR_DIR)/$(PNR_BLOCK)/synth/summary.txt); \
 	if [ -n "$(strip $(PNR_TOPS))" ]; then tops="$(strip $(PNR_TOPS))"; \
-	elif [ "$$cells" -le $(PNR_CELL_LIMIT) ]; then tops=cpt_top; \
+	elif [ "$$cells" -le $(PNR_CELL_LIMIT) ]; then tops=$(PNR_BLOCK); \
 	else tops="$(PNR_UNITS)"; fi; \
 	echo "pnr: synthesis gives $$cells cells (limit $(PNR_CELL_LIMIT)), laying out $$tops"; \
 	echo "$$tops" >$(PNR_DIR)/tops.txt; \
@@ -571,7 +599,7 @@ pnr-tops: $(foreach top,$(PNR_RUN_TOPS),$(PNR_DIR)/$(top)/eqcheck.status)
 $(PNR_DIR)/%/synth.status:
 	@rm -rf $(PNR_DIR)/$*/synth
 	@mkdir -p $(PNR_DIR)/$*/synth
-	@if timeout $(RUN_LIMIT) $(call SYNTH,$*,$(TOP_LIST),$(SYNTH_SDC),$(PNR_DIR)/$*/synth) \
+	@if timeout $(RUN_LIMIT) $(call SYNTH,$*,$(PNR_LIST),$(PNR_SDC_FILE),$(PNR_DIR)/$*/synth) \
 	  >$(PNR_DIR)/$*/synth/synth.log 2>&1; then echo ok; \
 	else echo "synthesis failed, see $(PNR_DIR)/$*/synth/synth.log"; fi >$@
 
@@ -581,7 +609,8 @@ $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/synth.status
 	start=$$(date +%s); \
 	if timeout $(PNR_LIMIT) $(call PNR_FLOW,$(PNR_CONFIG),$(CURDIR)/$(PNR_DIR)/$*/flow) \
 	  PNR_TOP=$* PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/netlist.v \
-	  PNR_SDC=$(CURDIR)/$(SYNTH_SDC) PNR_SCRIPTS=$(CURDIR)/syn/pnr finish \
+	  PNR_SDC=$(CURDIR)/$(PNR_SDC_FILE) PNR_MACROS="$(PNR_MACROS)" \
+	  PNR_SCRIPTS=$(CURDIR)/syn/pnr finish \
 	  >$(PNR_DIR)/$*/flow.log 2>&1; then echo "ok $$(( $$(date +%s) - start ))"; \
 	else echo "layout failed after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/flow.log"; \
 	fi >$@
@@ -590,7 +619,7 @@ $(PNR_DIR)/%/eqcheck.status: $(PNR_DIR)/%/layout.status
 	@if [ "$$(cut -d' ' -f1 $<)" != ok ]; then echo "not run, no routed netlist" >$@; exit 0; fi; \
 	echo "pnr: equivalence of $*"; \
 	start=$$(date +%s); \
-	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(TOP_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/eqcheck) \
+	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(PNR_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/eqcheck,$(PNR_MACROS)) \
 	  >$(PNR_DIR)/$*/eqcheck.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo "ok $$(( $$(date +%s) - start ))"; \
 	else echo "failed with exit $$rc after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/eqcheck.log"; \
@@ -599,22 +628,19 @@ $(PNR_DIR)/%/eqcheck.status: $(PNR_DIR)/%/layout.status
 # Gate-level tests of the synthesized block: one top-level test, and the
 # reset from an unknown state with every control output known after it
 
-GATE_DIR := $(BUILD)/gate
-GATE_NETLIST := $(PNR_DIR)/cpt_top/synth/netlist.v
+GATE_NETLIST = $(PNR_DIR)/$(PNR_BLOCK)/synth/netlist.v
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
-GATE_TEST := random
-GATE_SEED := 1
 
 gate:
-	@[ -f $(GATE_NETLIST) ] || $(MAKE) --no-print-directory $(PNR_DIR)/cpt_top/synth.status
-	@[ -f $(GATE_NETLIST) ] || { echo "FAIL gate: no netlist, $$(cat $(PNR_DIR)/cpt_top/synth.status)"; exit 1; }
+	@[ -f $(GATE_NETLIST) ] || $(MAKE) --no-print-directory $(PNR_DIR)/$(PNR_BLOCK)/synth.status
+	@[ -f $(GATE_NETLIST) ] || { echo "FAIL gate: no netlist, $$(cat $(PNR_DIR)/$(PNR_BLOCK)/synth.status)"; exit 1; }
 	@[ -n "$(GATE_CELLS)" ] || { echo "FAIL gate: no ASAP7 cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	@{ echo rtl/cpt_pkg.sv; echo $(GATE_NETLIST); printf '%s\n' $(GATE_CELLS); \
-	  echo dv/gate/fakeram_256x128.sv; } >$(GATE_DIR)/netlist.f
-	@{ echo +define+CPT_GATE_NETLIST; cat $(GATE_DIR)/netlist.f; grep -v '^-f' $(TOP_TB_LIST); } \
-	  >$(GATE_DIR)/tb_top.f
-	@{ cat $(GATE_DIR)/netlist.f; echo dv/gate/tb_gate_reset.sv; } >$(GATE_DIR)/tb_gate_reset.f
+	@{ echo $(GATE_PKG); echo $(GATE_NETLIST); printf '%s\n' $(GATE_CELLS); \
+	  printf '%s\n' $(GATE_MODELS); } >$(GATE_DIR)/netlist.f
+	@{ echo +define+CPT_GATE_NETLIST; cat $(GATE_DIR)/netlist.f; grep -v '^-f' $(GATE_TB_LIST); } \
+	  >$(GATE_DIR)/$(GATE_TB_TOP).f
+	@{ cat $(GATE_DIR)/netlist.f; echo dv/gate/$(GATE_RESET_TB).sv; } >$(GATE_DIR)/$(GATE_RESET_TB).f
 	@rc=0; \
 	run() { \
 	  name=$$1; log=$(GATE_DIR)/$$name.log; shift; \
@@ -622,9 +648,9 @@ gate:
 	  if [ $$status -eq 0 ] && grep -q 'TEST PASSED' $$log; then echo "PASS gate $$name"; \
 	  else echo "FAIL gate $$name (exit $$status, see $$log)"; rc=1; fi; \
 	}; \
-	run $(GATE_TEST).$(GATE_SEED) $(call GATE_SIM,tb_top,$(GATE_SEED)) -f $(GATE_DIR)/tb_top.f \
+	run $(GATE_TEST).$(GATE_SEED) $(call GATE_SIM,$(GATE_TB_TOP),$(GATE_SEED)) -f $(GATE_DIR)/$(GATE_TB_TOP).f \
 	  +test=$(GATE_TEST) +seed=$(GATE_SEED); \
-	run reset_from_x $(call GATE_SIM,tb_gate_reset,$(GATE_SEED)) -f $(GATE_DIR)/tb_gate_reset.f \
+	run reset_from_x $(call GATE_SIM,$(GATE_RESET_TB),$(GATE_SEED)) -f $(GATE_DIR)/$(GATE_RESET_TB).f \
 	  +seed=$(GATE_SEED); \
 	exit $$rc
 

@@ -1,6 +1,6 @@
 # ASAP7 layout of the block or of one unit
 
-# PNR_TOP, PNR_NETLIST, PNR_SDC and PNR_SCRIPTS come from the Makefile
+# PNR_TOP, PNR_NETLIST, PNR_SDC, PNR_MACROS and PNR_SCRIPTS come from the Makefile
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
@@ -9,14 +9,14 @@ export DESIGN_NICKNAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SDC)
 
-# Page TLB ways
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x128.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib
+# Memory macros (the TLB's page ways, the controller's data buffer)
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Slow and fast corners
-# The macro has a single typical Liberty, so both corners take it.
+# Each macro has a single typical Liberty, so both corners take it.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

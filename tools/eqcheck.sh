@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # eqcheck of a netlist against the RTL, with the synthesis hints
-# Arguments: top, RTL file list, netlist, hints folder, work folder.
+# Arguments: top, RTL file list, netlist, hints folder, work folder, macros.
 # Exit 0 only on a proof of equivalence.
 set -euo pipefail
 
-if [ $# -ne 5 ]; then
-  echo "usage: eqcheck.sh TOP FILE_LIST NETLIST HINTS_DIR WORK_DIR" >&2
+if [ $# -ne 6 ]; then
+  echo "usage: eqcheck.sh TOP FILE_LIST NETLIST HINTS_DIR WORK_DIR 'MACRO ..'" >&2
   exit 5
 fi
 top=$1
@@ -13,6 +13,7 @@ file_list=$2
 netlist=$3
 hints=$4
 work=$5
+read -r -a macros <<<"$6"
 tools_dir=$(cd "$(dirname "$0")" && pwd)
 
 for path in "$file_list" "$netlist" "$hints/hints.lec"; do
@@ -34,7 +35,7 @@ cp "$netlist" "$work"/net/netlist.v
 cp -r "$hints" "$work"/hints
 
 # Functions are the same at every corner, so the slow-corner RVT libraries
-# of synthesis serve, and the macro is compared at its pins
+# of synthesis serve, and the macros are compared at their pins
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=(
   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
@@ -42,12 +43,18 @@ libs=(
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-  fakeram_256x128.lib
 )
+for macro in "${macros[@]}"; do
+  libs+=("$macro.lib")
+done
 lib_args=()
 lib_names=()
 for name in "${libs[@]}"; do
   plain=${name%.gz}
+  if [ ! -f "$lib_dir/$name" ]; then
+    echo "eqcheck.sh: missing library $lib_dir/$name" >&2
+    exit 5
+  fi
   if [ "$plain" != "$name" ]; then
     zcat "$lib_dir/$name" >"$work/lib/$plain"
   else

@@ -21,8 +21,9 @@ PNR_FLOW = make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)
   POST_SYNTH_TCL=$(CURDIR)/tools/pnr_signoff_aim.tcl
 
 # Equivalence of a netlist with the RTL (hook)
-# $(1) top, $(2) file list, $(3) netlist, $(4) synthesis hints, $(5) work folder
-EQCHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5)
+# $(1) top, $(2) file list, $(3) netlist, $(4) synthesis hints, $(5) work folder,
+# $(6) macros compared at their pins
+EQCHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)"
 
 # Gate-level simulation from X, without the cells' timing checks
 # $(1) top, $(2) seed; files and plusargs follow

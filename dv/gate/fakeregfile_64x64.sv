@@ -12,18 +12,33 @@ module fakeregfile_64x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem_q[64];
+  localparam int DEPTH = 64;
 
+  logic [63:0] mem_q[DEPTH];
+
+  // An unknown write enable or write address corrupts every word it might
+  // have written. An if on X would skip the write and hide the fault.
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        mem_q[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem_q[waddr_in] <= (mem_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 
-  // What the macro shows after a cycle without a read is not specified, so we
-  // give X there, which catches any logic that reads it late.
+  // What the macro shows after a cycle without a read is not specified, and
+  // neither is a read of the word written on the same edge, so we give X for
+  // both, which catches any logic that relies on either.
   always_ff @(posedge rclk) begin
-    rdata_out <= ren_in ? mem_q[raddr_in] : 'x;
+    if (ren_in !== 1'b1) begin
+      rdata_out <= 'x;
+    end else if (wen_in !== 1'b0 && (waddr_in === raddr_in || $isunknown(waddr_in))) begin
+      rdata_out <= 'x;
+    end else begin
+      rdata_out <= mem_q[raddr_in];
+    end
   end
 
 endmodule

@@ -39,7 +39,7 @@ Persist-ordering controller
 ---------------------------
 
 - The cell budget is missed. ``make synth-persist`` gives 12,490 standard cells without the three register-file macros against 12,000, with the worst setup slack at +16.6 ps. The kept run (``make synth-persist PERSIST_KEEP=1``, 12,999 in all) gives the slot table 4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the ingress 1,352. Two rounds of cuts are in: the slot table's age order in one bit per pair of slots, its short record and a same-ID wait slot in place of the dependency matrix, and the egress's W output queue of beat addresses in place of 149-bit data. What is left is mostly the 16 records of 84 bits with their 16-way select, the 32-entry tracker queue with its four searches, and the register block's 540 flops. A tracker free list in place of the closing-up queue and a cheaper ingress window compare were not tried.
-- The timing margin before layout is thin and moves between runs. The flat worst path (the epoch unit's discard mask from D and E) was -26.5 ps before it was split over E and E + 1 and is +16.6 ps now. A kept run once showed the slot table's pick into the egress 9.9 ps short, and another run of similar RTL +50.6 ps. No layout of the controller has been run.
+- The timing margin before layout is thin and moves between runs. The flat worst path (the epoch unit's discard mask from D and E) was -26.5 ps before it was split over E and E + 1 and is +16.6 ps now. A kept run once showed the slot table's pick into the egress 9.9 ps short, and another run of similar RTL +50.6 ps. The routed layout of ``make pnr-persist`` on the same design meets the clock at both corners, with 94.9 ps of setup slack at WC (README).
 - ``make coverage`` does not run the controller's tests, so its RTL has no line or branch coverage figure.
 - An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
 - The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The epoch unit's assumption that every persistent failure is of epoch D is checked in simulation only (``a_out_at_drained``).
@@ -49,7 +49,7 @@ Persist-ordering controller
 - Random initial state reaches the controller only in Verilator. The simulator starts the same tests from X, because the test list's options reach both simulators.
 - The power-fail snapshots check which writes are durable against the epochs, not the memory contents. Data and strobes are checked beat by beat as they are forwarded.
 - Same-ID upstream B responses leave at most every other cycle, and back-to-back single-beat writes leave downstream at most one AW every two cycles, because the egress has one AW register. Line writes keep one beat per cycle.
-- The ASAP7 branch of the data-buffer wrapper is checked only by synthesis. No simulation used ``dv/gate/fakeregfile_64x64.sv``, and the macro's read output in cycles without a read is not given in its Liberty file, so the egress uses read data only in the cycle after a read.
+- The ASAP7 branch of the data-buffer wrapper is simulated only in the gate-level tests of ``make pnr-persist`` (the ``random`` test, seed 1, and the reset from X), on the synthesized netlist with our own register-file model ``dv/gate/fakeregfile_64x64.sv``. The macro's read output in cycles without a read, and on a read of the word written on the same edge, is not given in its Liberty file. The model gives X for both, and the egress uses read data only in the cycle after a read.
 - The top checker's ``a_buffer_read_written`` allows one repeat read of a beat position, for a W beat stalled by ``mem_wready``. ``a_mem_w_stable`` checks that the repeated data is the same.
 - Mutant M43 (the reset value of the upstream B payload) survives and is waived, because ``l2_b`` is constrained only while ``l2_bvalid`` is high.
 - The Verilator build of the controller's testbench fails to link its C model when BUILD is an absolute path outside the checkout.

@@ -6,9 +6,9 @@ Synthesis runs first at the slow corner (the same run as ``make synth``, into
 ``build/pnr/TOP/synth/``), and its netlist is handed to the stock
 OpenROAD-flow-scripts flow for ASAP7, which floorplans, places, builds the
 clock tree, routes and writes the final reports under
-``build/pnr/TOP/flow/``. Every top uses the one config ``syn/pnr/config.mk``
-and the one SDC ``syn/cpt_top.sdc``. The router and its settings are described
-in ``tools/README.rst``.
+``build/pnr/TOP/flow/``. Every top of the TLB uses the one config
+``syn/pnr/config.mk`` and the one SDC ``syn/cpt_top.sdc``. The router and its
+settings are described in ``tools/README.rst``.
 
 The four page-TLB ways are ``fakeram_256x128`` macros, read from the
 platform's LEF and Liberty (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``) and
@@ -38,6 +38,40 @@ than one metal layer has tracks around their core (the shootdown engine has
 1,188 on a core of about 18 um by 18 um), so pins are placed on M4 and M6
 along the horizontal edges and on M5 and M7 along the vertical ones.
 
+Persist-ordering controller
+---------------------------
+
+``make pnr-persist`` runs the same rules on ``cpt_persist_top`` into
+``build/pnr-persist/``. Only the block's own inputs change: the file list
+``rtl/cpt_persist_top.f``, the SDC ``syn/cpt_persist_top.sdc``, the macro
+named to the config (``PNR_MACROS``), the units used past 40,000 cells and the
+gate-level testbenches. The config, the hold-repair hook, the sign-off script
+and the report script are shared with the TLB. On today's RTL synthesis gives
+12,490 cells, so the controller is laid out whole. When its RTL changes, rerunning
+``make pnr-persist`` redoes every step from synthesis on.
+
+The data buffer holds one 144-bit beat (128 data bits and 16 strobes) per
+slot position, 64 positions in all, split over three ``fakeregfile_64x64``
+macros of 64 bits each. The top 48 bits of the third macro are written as
+zero and never read. Each macro is 8.36 um by 28 um and is placed by the
+flow's macro placer with a 2 um halo. On today's RTL it put two of them on the
+left edge of a die of about 88 um by 88 um and the third in the bottom right
+corner. The write mask of every macro is tied high, so the router places one
+tie cell per mask pin.
+
+In today's netlist the egress drives ``mem_w`` straight from the macros' read
+data, and the ingress writes ``l2_w`` straight into them, so both port budgets include a
+macro pin. The macros' clock-to-output of 218 ps and setup of 50 ps leave room
+for that inside the fifth of the period that the SDC gives the logic outside.
+
+Most of the growth from synthesis to layout (12,490 to 18,082 cells on
+today's RTL) is hold buffering. The resizer finds about 2,900 endpoints that
+miss hold after the clock tree and adds about 3,100 buffers, the hold-repair
+hook about 300 more and the repair after global routing about 240. The ports
+add to it, because an input arrives a fiftieth of the period after the clock
+edge while the registers see that edge a clock-tree latency later, as for the
+TLB's units.
+
 Corners and timing
 ------------------
 
@@ -50,13 +84,14 @@ WC      SS, 0.63 V, 100 C (RVT)    setup and hold
 BC      FF, 0.77 V, 25 C (RVT)     setup and hold
 ======  =========================  =======================================
 
-The macro has only a typical Liberty, so both corners take it. The final
+Each macro has only a typical Liberty, so both corners take it. The final
 report times the routed layout with extracted parasitics and a propagated
 clock at 575 MHz (1,739 ps). The router is told to time every step after
 synthesis as sign-off reads it, with wire coupling and a share on late data
 above the plain library tables, and the figures in the README are that
 reading. Timed by the plain tables alone, a layout shows more setup slack and
-could pass there while failing at sign-off. There are no timing exceptions.
+could pass there while failing at sign-off. Neither SDC has a timing
+exception.
 
 Checks
 ------
@@ -92,8 +127,9 @@ straight from an input or a reset synchronizer.
 
 The gate-level tests run the synthesized netlist of the whole block, in
 either layout mode, with the ASAP7 cell models (typical, RVT) and our own model
-of the macro (``dv/gate/fakeram_256x128.sv``), without the cells' timing
-checks, in four-state simulation. The top-level testbench runs against it
+of the macro (``dv/gate/fakeram_256x128.sv`` for the TLB,
+``dv/gate/fakeregfile_64x64.sv`` for the controller), without the cells'
+timing checks, in four-state simulation. The top-level testbench runs against it
 unchanged but for its replays, which probe units inside the block and are left
 out of that build (``CPT_GATE_NETLIST``). ``dv/gate/tb_gate_reset.sv`` holds
 both resets for 16 cycles with the inputs idle and checks from the second
@@ -103,6 +139,18 @@ The control outputs are the valids and readies of every port, ``fence_done``,
 by their valid and may stay unknown. The macro model gives X on its read data
 after a write, so any logic that used it would show. ``make gate`` runs these
 two alone.
+
+For the controller, ``make gate-persist`` runs its own testbench's ``random``
+test, seed 1, against the netlist, and ``dv/gate/tb_gate_persist_reset.sv``
+holds ``rst_n`` low for 16 cycles and checks the same way. Its control outputs
+are the valids and readies of every port, ``pready``, ``pslverr`` and ``irq``.
+The testbench's bound checkers look inside the RTL units and are left out of
+the gate-level build. The register-file model follows the pin list of the
+macro's LEF and Liberty files (separate read and write clocks, enables and
+addresses, a write mask, read data registered on ``rclk``). It gives X on its
+read data in a cycle without a read and for a read of the word written on the
+same edge, neither of which the Liberty file defines, and an unknown write
+enable or address turns the words it might have written to X.
 
 What is not run
 ---------------

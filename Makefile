@@ -509,9 +509,9 @@ synth:
 # Layout and sign-off, outside CI
 #
 # Synthesis of the block decides the layout: whole up to PNR_CELL_LIMIT cells,
-# and unit by unit past it, each unit with the same config and SDC (the top
-# itself holds only wiring and the reset synchronizers). PNR_TOPS names the
-# tops to lay out instead. Each routed netlist is then proved equal to its
+# and unit by unit past it, each unit with the same config and SDC (the TLB's
+# top itself holds only wiring and the two reset synchronizers). PNR_TOPS
+# names the tops to lay out instead. Each routed netlist is then proved equal to its
 # RTL, and the synthesized block runs the gate-level tests. The TLB is the
 # default block, and pnr-persist and gate-persist run the same rules on the
 # persist-ordering controller.

@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Draw mutant lines for one unit and append them to mutants.tsv
 #
-# Usage: dv/mutants/draw.sh UNIT COUNT [TEST]
+# Usage: dv/mutants/draw.sh [--lines FIRST-LAST]... [--match REGEX] UNIT COUNT [TEST]
 #
 # Lines come from the unit's committed RTL, shuffled by shuf with the fixed
 # random source random.bin (64 KiB made once by
 # `openssl enc -aes-128-ctr -nosalt -pbkdf2 -pass pass:copertino-mutants </dev/zero | head -c 65536`).
 # TEST defaults to unit:UNIT when the unit has its own testbench.
+# --lines and --match aim a draw at one area of a unit: only candidate lines
+# inside one of the ranges (of any of the unit's files), and whose text
+# matches the extended regular expression, are drawn from.
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -14,9 +17,30 @@ here=dv/mutants
 table=$here/mutants.tsv
 random_source=$here/random.bin
 
-if [[ $# -lt 2 || $# -gt 3 ]]; then
-  echo "usage: $0 UNIT COUNT [TEST]" >&2
+usage() {
+  echo "usage: $0 [--lines FIRST-LAST]... [--match REGEX] UNIT COUNT [TEST]" >&2
   exit 2
+}
+
+ranges=
+pattern=
+while [[ ${1:-} == --* ]]; do
+  case $1 in
+    --lines)
+      [[ ${2:-} =~ ^[0-9]+-[0-9]+$ ]] || usage
+      ranges="$ranges $2"
+      shift 2
+      ;;
+    --match)
+      [[ -n ${2:-} ]] || usage
+      pattern=$2
+      shift 2
+      ;;
+    *) usage ;;
+  esac
+done
+if [[ $# -lt 2 || $# -gt 3 ]]; then
+  usage
 fi
 unit=$1
 count=$2
@@ -64,7 +88,19 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
 # Candidate lines: file, line, kind, fault, old text, new text
-perl "$here/faults.pl" "$package" "${files[@]}" >"$work/candidates"
+perl "$here/faults.pl" "$package" "${files[@]}" >"$work/all"
+
+# Area of the draw
+RANGES=$ranges PATTERN=$pattern awk -F '\t' '
+  BEGIN { n = split(ENVIRON["RANGES"], list, " ") }
+  {
+    inside = n == 0
+    for (i = 1; i <= n; i++) {
+      split(list[i], bounds, "-")
+      if ($2 + 0 >= bounds[1] + 0 && $2 + 0 <= bounds[2] + 0) inside = 1
+    }
+    if (inside && (ENVIRON["PATTERN"] == "" || $5 ~ ENVIRON["PATTERN"])) print
+  }' "$work/all" >"$work/candidates"
 
 # Lines already in the table are not drawn again, also where they have moved
 awk -F '\t' '!/^#/ && $1 != "id" { print $3 "\t" $5 }' "$table" | sort -u >"$work/taken"

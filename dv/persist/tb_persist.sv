@@ -1364,6 +1364,8 @@ module tb_persist;
     foreach (rate_latencies[i]) measure_rate(rate_latencies[i]);
   endtask
 
+  `include "tb_persist_mutant_tests.svh"
+
   // Main
 
   string       test_name;
@@ -1489,6 +1491,8 @@ module tb_persist;
       "model_persist_hold_entry_alias": test_hold_entry_alias();
       "model_persist_watchdog_behind_expired": test_watchdog_behind_expired();
       "model_persist_b_stage_current_epoch": test_b_stage_current_epoch();
+      "first_durable_answers": test_first_durable_answers();
+      "hold_entry_with_barrier": test_hold_entry_with_barrier();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

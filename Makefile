@@ -376,11 +376,14 @@ elab:
 	done; \
 	exit $$rc
 
-# Mutants
+# Mutants, all rows or those of the units that MUTANT_UNITS matches (for
+# example MUTANT_UNITS=persist_)
+
+MUTANT_UNITS ?=
 
 mutants:
 	@SIM_GUARDED=$(CURDIR)/$(SIM_GUARDED) BUILD_DIR=$(BUILD)/mutants JOBS=$(NPROC) \
-	  dv/mutants/run.sh
+	  UNITS='$(MUTANT_UNITS)' dv/mutants/run.sh
 
 # Measured figures
 

@@ -6,7 +6,8 @@
 # or the cycle watchdog, which stops a run at four times the simulated time of
 # the unchanged design. A build error or the wall-clock limit is an error.
 # A row marked "equivalent" must survive and be proved equal to the unchanged
-# module by eqy.
+# module by eqy. UNITS, an extended regular expression, keeps the rows whose
+# unit it matches (persist_ for the persist-ordering controller).
 set -euo pipefail
 
 cd "$(dirname "$0")/../.."
@@ -14,6 +15,7 @@ table=dv/mutants/mutants.tsv
 : "${SIM_GUARDED:?}"
 BUILD_DIR=${BUILD_DIR:-build/mutants}
 JOBS=${JOBS:-$(nproc)}
+UNITS=${UNITS:-}
 WALL_LIMIT=${WALL_LIMIT:-600}
 export SIM_GUARDED BUILD_DIR WALL_LIMIT
 
@@ -224,26 +226,35 @@ if [[ $(sort <<<"$ids" | uniq -d) ]]; then
   exit 1
 fi
 
+# Rows of the chosen units
+selected() {
+  UNITS=$UNITS awk -F '\t' '!/^#/ && $1 != "id" && $2 ~ ENVIRON["UNITS"]' "$table"
+}
+ids=$(selected | cut -f1)
+if [[ -z $ids ]]; then
+  echo "FAIL mutants: no row of $table has a unit matching '$UNITS'"
+  exit 1
+fi
+
 rm -rf "$BUILD_DIR"
 mkdir -p "$BUILD_DIR/baseline"
-awk -F '\t' '!/^#/ && $1 != "id" { print $8 }' "$table" | sort -u |
-  xargs -P "$JOBS" -I{} "$0" --baseline {}
+selected | cut -f8 | sort -u | xargs -P "$JOBS" -I{} "$0" --baseline {}
 xargs -P "$JOBS" -I{} "$0" --one {} <<<"$ids"
 
 # Report
-printf '%-4s %-12s %-8s %-20s %-8s %s\n' id unit kind test result detail
-awk -F '\t' -v dir="$BUILD_DIR" '
-  !/^#/ && $1 != "id" {
+printf '%-4s %-16s %-8s %-44s %-9s %s\n' id unit kind test result detail
+selected | awk -F '\t' -v dir="$BUILD_DIR" '
+  {
     file = dir "/" $1 ".result"
     status = "ERROR"; detail = "no result"
     if ((getline line < file) > 0) { split(line, r, "\t"); status = r[2]; detail = r[3] }
     close(file)
     if (status == "SURVIVED" && $9 != "-" && $9 != "equivalent") { status = "WAIVED"; detail = $9 }
-    printf "%-4s %-12s %-8s %-20s %-8s %s\n", $1, $2, $7, $8, status, detail
+    printf "%-4s %-16s %-8s %-44s %-9s %s\n", $1, $2, $7, $8, status, detail
     count[status]++
   }
   END {
     printf "%d killed, %d proved equivalent, %d survived, %d waived, %d errors\n", \
       count["KILLED"], count["EQUIVALENT"], count["SURVIVED"], count["WAIVED"], count["ERROR"]
     exit (count["SURVIVED"] + count["ERROR"] > 0)
-  }' "$table"
+  }'

@@ -319,7 +319,7 @@ Epoch numbers must never alias, so at most ten epochs (E - D + 1, modulo 16) are
 Errors, hold and RESUME
 -----------------------
 
-A SLVERR or DECERR B of a write that is not persistent is passed upstream, counts in ERRORS and has no other effect. The same response on a persistent write also counts in ERRORS, sets its epoch's error flag and IRQ_STATUS.WRITE_ERROR, and is logged in ERROR_LOG (ID, epoch and cause) when the log is empty. The block then enters hold with the failed epoch F set to that write's epoch, because a later epoch must never become durable after a write that failed. A watchdog expiry on a persistent write (below) enters the same hold. The B that causes hold goes upstream unchanged, and a timed-out write's late B does too. Other B responses in the cycle of hold entry are applied as usual. A second failure during hold, of an earlier epoch than F, lowers F to it. This cannot happen in practice, because a persistent write is issued only while its epoch equals D, so F equals D at hold entry. The log keeps the first failure until software clears it. Hold is in effect from the second cycle after the failing B handshake (n+2 for a handshake in n) and from the cycle after a watchdog expiry, so a persistent write whose AW handshake is in cycle n+2 or later counts as accepted during hold.
+A SLVERR or DECERR B of a write that is not persistent is passed upstream, counts in ERRORS and has no other effect. The same response on a persistent write also counts in ERRORS, sets its epoch's error flag and IRQ_STATUS.WRITE_ERROR, and is logged in ERROR_LOG (ID, epoch and cause) when the log is empty. The block then enters hold with the failed epoch F set to that write's epoch, because a later epoch must never become durable after a write that failed. A watchdog expiry on a persistent write (below) enters the same hold. The B that causes hold goes upstream unchanged, and a timed-out write's late B does too. Other B responses in the cycle of hold entry are applied as usual. A second failure during hold, of an earlier epoch than F, lowers F to it. This cannot happen in practice, because a persistent write is issued only while its epoch equals D, so F equals D at hold entry. The log keeps the first failure until software clears it. Hold is in effect from the second cycle after the failing B handshake or the watchdog expiry (n+2 for a handshake or an expiry in cycle n), so a persistent write whose AW handshake is in cycle n+2 or later counts as accepted during hold.
 
 In hold nothing waits on software:
 

@@ -54,7 +54,9 @@ module cpt_persist_egress
     input  logic         [    TIMEOUT_W-1:0] regs_egress_timeout,
     output logic                             egress_regs_timeout,
     output logic                             egress_regs_discarded,
-    output logic                             egress_regs_bus_error
+    output logic                             egress_regs_bus_error,
+    output logic                             egress_regs_unexpected_b,
+    output logic         [    PAXI_ID_W-1:0] egress_regs_unexpected_b_id
 );
 
   localparam int unsigned JOB_DEPTH = 4;
@@ -149,6 +151,8 @@ module cpt_persist_egress
   logic [NUM_TRACKERS-1:0] b_candidates;
   logic b_found;
   logic [TRACKER_W-1:0] b_index;
+  logic unexpected_q;
+  logic [PAXI_ID_W-1:0] unexpected_id_q;
   logic b_stage_valid_q;
   logic [PAXI_ID_W-1:0] b_stage_id_q;
   logic [PEPOCH_W-1:0] b_stage_epoch_q;
@@ -492,6 +496,22 @@ module cpt_persist_egress
       end
     end
   end
+
+  // A B with no outstanding write of its ID is taken and dropped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexpected_q    <= 1'b0;
+      unexpected_id_q <= '0;
+    end else begin
+      unexpected_q <= b_fire && !b_found;
+      if (b_fire && !b_found) begin
+        unexpected_id_q <= mem_b.id;
+      end
+    end
+  end
+
+  assign egress_regs_unexpected_b = unexpected_q;
+  assign egress_regs_unexpected_b_id = unexpected_id_q;
 
   assign egress_epoch_b_valid = b_stage_valid_q;
   assign egress_epoch_b_id = b_stage_id_q;

@@ -105,10 +105,10 @@ package cpt_persist_pkg;
   // One write as the slot table holds it. Writes that are malformed or
   // discarded in hold are answered locally and never leave downstream.
   typedef struct packed {
-    paxi_aw_t              aw;
-    logic [PEPOCH_W-1:0]   epoch;
-    logic                  persistent;
-    logic                  malformed;
+    paxi_aw_t            aw;
+    logic [PEPOCH_W-1:0] epoch;
+    logic                persistent;
+    logic                malformed;
   } pslot_write_t;
 
   // One window as the register block drives it, inclusive page bounds
@@ -119,10 +119,11 @@ package cpt_persist_pkg;
   } window_t;
 
   // Error log contents
-  typedef enum logic [1:0] {
-    CAUSE_SLVERR  = 2'b10,
-    CAUSE_DECERR  = 2'b11,
-    CAUSE_TIMEOUT = 2'b01
+  typedef enum logic [2:0] {
+    CAUSE_TIMEOUT      = 3'd1,
+    CAUSE_SLVERR       = 3'd2,
+    CAUSE_DECERR       = 3'd3,
+    CAUSE_UNEXPECTED_B = 3'd4
   } error_cause_e;
 
   typedef struct packed {

@@ -43,8 +43,10 @@ module cpt_persist_regs
     input logic                      epoch_regs_log_valid,
     input error_log_t                epoch_regs_log,
 
-    input logic egress_regs_timeout,
-    input logic ingress_regs_malformed,
+    input logic                 egress_regs_timeout,
+    input logic                 ingress_regs_malformed,
+    input logic                 egress_regs_unexpected_b,
+    input logic [PAXI_ID_W-1:0] egress_regs_unexpected_b_id,
 
     input logic       ingress_regs_persist_write,
     input logic [1:0] epoch_regs_barriers,
@@ -55,7 +57,7 @@ module cpt_persist_regs
 );
 
   localparam logic [PAPB_DATA_W-1:0] ID_VALUE = 32'h504F_4301;
-  localparam int unsigned IRQ_W = 4;
+  localparam int unsigned IRQ_W = 5;
   localparam int unsigned PAGE_LO_W = 32;
   localparam int unsigned PAGE_HI_W = PAGE_NUM_W - PAGE_LO_W;
   localparam int unsigned WINDOW_ENABLE_BIT = 31;
@@ -87,6 +89,7 @@ module cpt_persist_regs
   localparam int unsigned IRQ_TIMEOUT = 1;
   localparam int unsigned IRQ_DRAIN_DONE = 2;
   localparam int unsigned IRQ_MALFORMED = 3;
+  localparam int unsigned IRQ_UNEXPECTED_B = 4;
 
   // Command bits
   localparam int unsigned COMMAND_RESUME = 0;
@@ -146,7 +149,11 @@ module cpt_persist_regs
 
   logic                                   log_valid_q;
   error_log_t                             log_q;
+  logic                                   log_open;
   logic                                   log_capture;
+  logic                                   unexpected_capture;
+  logic                                   unexpected_q;
+  logic         [          PAXI_ID_W-1:0] unexpected_id_q;
   logic         [        PAPB_DATA_W-1:0] log_value;
 
   logic                                   persist_write_event_q;
@@ -354,11 +361,28 @@ module cpt_persist_regs
     epoch_regs_hold
   };
 
+  // Unexpected B, one cycle later than its count. A failure seen in the same
+  // handshake cycle reaches us from the epoch unit one cycle after its count,
+  // so the two meet here and the log takes the failure.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unexpected_q    <= 1'b0;
+      unexpected_id_q <= '0;
+    end else begin
+      unexpected_q <= egress_regs_unexpected_b;
+      if (egress_regs_unexpected_b) begin
+        unexpected_id_q <= egress_regs_unexpected_b_id;
+      end
+    end
+  end
+
   // Error log, first failure kept until cleared; a failure in the clearing
   // cycle is taken
   assign log_write = write_ok && (paddr == ADDR_ERROR_LOG);
   assign log_clear = log_write && pstrb[3] && pwdata[PAPB_DATA_W-1];
-  assign log_capture = epoch_regs_log_valid && (!log_valid_q || log_clear);
+  assign log_open = !log_valid_q || log_clear;
+  assign log_capture = epoch_regs_log_valid && log_open;
+  assign unexpected_capture = unexpected_q && !epoch_regs_log_valid && log_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,13 +392,16 @@ module cpt_persist_regs
       if (log_capture) begin
         log_valid_q <= 1'b1;
         log_q <= epoch_regs_log;
+      end else if (unexpected_capture) begin
+        log_valid_q <= 1'b1;
+        log_q <= '{id: unexpected_id_q, epoch: '0, cause: CAUSE_UNEXPECTED_B};
       end else if (log_clear) begin
         log_valid_q <= 1'b0;
       end
     end
   end
 
-  assign log_value = log_valid_q ? {1'b1, 21'd0, log_q.cause, log_q.epoch, log_q.id} : '0;
+  assign log_value = log_valid_q ? {1'b1, 20'd0, log_q.cause, log_q.epoch, log_q.id} : '0;
 
   // Interrupts; a new event wins over a clear in the same cycle
   assign irq_status_write = write_ok && (paddr == ADDR_IRQ_STATUS) && pstrb[0];
@@ -386,6 +413,7 @@ module cpt_persist_regs
     irq_set[IRQ_TIMEOUT] = egress_regs_timeout;
     irq_set[IRQ_DRAIN_DONE] = epoch_regs_drain_done;
     irq_set[IRQ_MALFORMED] = ingress_regs_malformed;
+    irq_set[IRQ_UNEXPECTED_B] = unexpected_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,6 +429,8 @@ module cpt_persist_regs
   // Counters
   // Events are registered once before the adds, because they come late in
   // the cycle from the other units and a 32-bit add takes most of a period.
+  // A failing B and an unexpected B come from the one downstream B of a
+  // cycle, so ERRORS never needs to add two.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       persist_write_event_q <= 1'b0;
@@ -411,7 +441,7 @@ module cpt_persist_regs
       persist_write_event_q <= ingress_regs_persist_write;
       barrier_events_q <= epoch_regs_barriers;
       discard_event_q <= egress_regs_discarded;
-      bus_error_event_q <= egress_regs_bus_error;
+      bus_error_event_q <= egress_regs_bus_error || egress_regs_unexpected_b;
     end
   end
 

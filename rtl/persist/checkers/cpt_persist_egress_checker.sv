@@ -165,8 +165,8 @@ module cpt_persist_egress_checker
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);
 
   // Trackers
-  a_b_has_tracker :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) b_fire |-> b_found);
+  c_unexpected_b :
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n) b_fire && !b_found);
 
   a_b_to_outstanding :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)

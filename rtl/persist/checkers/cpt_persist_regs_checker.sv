@@ -26,12 +26,12 @@ module cpt_persist_regs_checker
     input logic irq,
 
     input logic                                                 drain_busy_q,
-    input logic [                                          3:0] irq_status_q,
-    input logic [                                          3:0] irq_enable_q,
-    input logic [                                          3:0] irq_set,
+    input logic [                                          4:0] irq_status_q,
+    input logic [                                          4:0] irq_enable_q,
+    input logic [                                          4:0] irq_set,
     input logic                                                 log_valid_q,
     input logic [                              PAPB_DATA_W-1:0] log_value,
-    input logic [1+TIMEOUT_W+4+NUM_WINDOWS*$bits(window_t)-1:0] config_bits,
+    input logic [1+TIMEOUT_W+5+NUM_WINDOWS*$bits(window_t)-1:0] config_bits,
 
     input logic [COUNTER_W-1:0] persist_writes_q,
     input logic [COUNTER_W-1:0] barriers_q,
@@ -40,7 +40,10 @@ module cpt_persist_regs_checker
     input logic                 ingress_regs_persist_write,
     input logic [          1:0] epoch_regs_barriers,
     input logic                 egress_regs_discarded,
-    input logic                 egress_regs_bus_error
+    input logic                 egress_regs_bus_error,
+    input logic                 egress_regs_unexpected_b,
+    input logic                 unexpected_q,
+    input logic                 epoch_regs_log_valid
 );
 
   logic access;
@@ -154,6 +157,24 @@ module cpt_persist_regs_checker
       log_value
   ));
 
+  // An unexpected B is logged only into an empty log, and a failure in the
+  // same cycle wins
+  a_unexpected_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unexpected_q && !epoch_regs_log_valid && !log_valid_q |=>
+      log_valid_q && log_value[10:8] == 3'd4 && log_value[7:4] == 4'd0);
+
+  a_failure_over_unexpected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unexpected_q && epoch_regs_log_valid && !log_valid_q |=>
+      log_valid_q && log_value[10:8] != 3'd4);
+
+  a_unexpected_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) unexpected_q |=> irq_status_q[4]);
+
+  c_unexpected_and_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) unexpected_q && epoch_regs_log_valid);
+
   // Counters, two cycles behind their events
   a_persist_writes_count :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> persist_writes_q == $past(
@@ -180,7 +201,7 @@ module cpt_persist_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> errors_q == $past(
       errors_q
   ) + $past(
-      32'(egress_regs_bus_error), 2
+      32'(egress_regs_bus_error || egress_regs_unexpected_b), 2
   ));
 
 endmodule
@@ -215,5 +236,8 @@ bind cpt_persist_regs cpt_persist_regs_checker u_regs_checker (
     .ingress_regs_persist_write(ingress_regs_persist_write),
     .epoch_regs_barriers(epoch_regs_barriers),
     .egress_regs_discarded(egress_regs_discarded),
-    .egress_regs_bus_error(egress_regs_bus_error)
+    .egress_regs_bus_error(egress_regs_bus_error),
+    .egress_regs_unexpected_b(egress_regs_unexpected_b),
+    .unexpected_q(unexpected_q),
+    .epoch_regs_log_valid(epoch_regs_log_valid)
 );

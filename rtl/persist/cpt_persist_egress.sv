@@ -6,11 +6,8 @@
 // addresses, and the buffer is read for the beat that heads it in the next
 // cycle, so a stalled beat is read again and needs no data register. Local
 // answers (malformed, or discarded in hold) take a tracker that is already
-// done with SLVERR. Trackers form a queue in issue order that closes up when
-// one leaves, so age is the position: a downstream B goes to the lowest
-// outstanding tracker of its ID, and the upstream B takes the lowest done
-// tracker that is first of its ID. A watchdog ages the oldest outstanding
-// tracker that has not expired yet.
+// done with SLVERR, and the trackers return every B upstream in its ID's
+// order.
 
 module cpt_persist_egress
   import cpt_persist_pkg::*;
@@ -19,7 +16,8 @@ module cpt_persist_egress
     input  logic                             rst_n,
     input  logic                             slots_egress_pick_valid,
     input  logic         [      PSLOT_W-1:0] slots_egress_pick_slot,
-    // The malformed flag reaches us folded into pick_local
+    // The malformed flag reaches us folded into pick_local, and the epoch of
+    // an issued write is D
     /* verilator lint_off UNUSEDSIGNAL */
     input  pslot_write_t                     slots_egress_pick_write,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,6 +49,7 @@ module cpt_persist_egress
     output logic                             egress_epoch_expiry_valid,
     output logic         [    PAXI_ID_W-1:0] egress_epoch_expiry_id,
     output logic         [     PEPOCH_W-1:0] egress_epoch_expiry_epoch,
+    input  logic         [     PEPOCH_W-1:0] epoch_egress_drained,
     input  logic         [    TIMEOUT_W-1:0] regs_egress_timeout,
     output logic                             egress_regs_timeout,
     output logic                             egress_regs_discarded,
@@ -75,27 +74,6 @@ module cpt_persist_egress
     logic [BUFFER_ADDR_W-1:0] addr;
     logic                     last;
   } out_beat_t;
-
-  // One write tracker
-  typedef struct packed {
-    logic [PAXI_ID_W-1:0] id;
-    logic [PEPOCH_W-1:0]  epoch;
-    logic                 persistent;
-    logic                 expired;
-    resp_e                resp;
-  } tracker_t;
-
-  // Lowest set bit, which is the oldest tracker
-  function automatic logic [TRACKER_W-1:0] lowest(input logic [NUM_TRACKERS-1:0] candidates);
-    logic [TRACKER_W-1:0] index;
-    index = '0;
-    for (int t = NUM_TRACKERS - 1; t >= 0; t--) begin
-      if (candidates[t]) begin
-        index = TRACKER_W'(t);
-      end
-    end
-    return index;
-  endfunction
 
   logic take;
   logic take_forward;
@@ -129,64 +107,8 @@ module cpt_persist_egress
   logic out_kept;
   logic w_fire;
 
-  tracker_t tracker_q[NUM_TRACKERS];
-  logic [NUM_TRACKERS-1:0] valid_q;
-  logic [NUM_TRACKERS-1:0] valid_d;
-  logic [NUM_TRACKERS-1:0] valid_held;
-  logic [NUM_TRACKERS-1:0] alloc_slot;
-  logic [NUM_TRACKERS-1:0] leave_mask;
-  logic [NUM_TRACKERS-1:0] valid;
-  logic [NUM_TRACKERS-1:0] done_q;
-  logic [NUM_TRACKERS-1:0] first_q;
-  tracker_t tracker_d[NUM_TRACKERS];
-  logic [NUM_TRACKERS-1:0] done_d;
-  logic [NUM_TRACKERS-1:0] first_d;
-  tracker_t tracker_held[NUM_TRACKERS];
-  logic [NUM_TRACKERS-1:0] done_held;
-  logic [NUM_TRACKERS-1:0] first_held;
-  tracker_t alloc_tracker;
-  logic [NUM_TRACKERS-1:0] alloc_id_match;
-
-  logic b_fire;
-  logic [NUM_TRACKERS-1:0] b_candidates;
-  logic b_found;
-  logic [TRACKER_W-1:0] b_index;
-  logic unexpected_q;
-  logic [PAXI_ID_W-1:0] unexpected_id_q;
-  logic b_stage_valid_q;
-  logic [PAXI_ID_W-1:0] b_stage_id_q;
-  logic [PEPOCH_W-1:0] b_stage_epoch_q;
-  logic b_stage_persistent_q;
-  resp_e b_stage_resp_q;
-
-  logic [NUM_TRACKERS-1:0] up_candidates;
-  logic up_found;
-  logic [TRACKER_W-1:0] up_index;
-  logic up_load;
-  logic up_valid_q;
-  paxi_b_t up_b_q;
-  logic refresh_valid_q;
-  logic [PAXI_ID_W-1:0] refresh_id_q;
-  logic [NUM_TRACKERS-1:0] refresh_candidates;
-  logic refresh_found;
-  logic [TRACKER_W-1:0] refresh_index;
-
-  logic [NUM_TRACKERS-1:0] watch_candidates;
-  logic watch_found;
-  logic [TRACKER_W-1:0] watch_index;
-  logic watch_same;
-  logic [TIMEOUT_W-1:0] watch_age;
-  logic watch_expire;
-  logic watch_have_q;
-  logic watch_done_q;
-  logic [TIMEOUT_W-1:0] watch_age_q;
-  logic expiry_valid_q;
-  logic [PAXI_ID_W-1:0] expiry_id_q;
-  logic [PEPOCH_W-1:0] expiry_epoch_q;
-  logic expiry_persistent_q;
 
   // Pick take
-  assign tracker_space = !valid_q[NUM_TRACKERS-1];
   // A local answer also waits for the AW register to empty, so that it never
   // passes an older write of its ID whose AW is still waiting for AWREADY.
   assign take = slots_egress_pick_valid && tracker_space && !aw_valid_q
@@ -320,250 +242,38 @@ module cpt_persist_egress
   end
 
   assign egress_slots_freed_valid = w_fire && out_head.last;
-  assign egress_slots_freed_slot = out_head.addr[BUFFER_ADDR_W-1-:PSLOT_W];
+  assign egress_slots_freed_slot  = out_head.addr[BUFFER_ADDR_W-1-:PSLOT_W];
 
-  // Tracker allocation in issue order
-  // Valid trackers fill the queue from position 0, so valid_q is a
-  // thermometer and a new tracker goes to its first zero
-  assign valid = valid_q;
-  assign alloc_slot = ~valid_q & {valid_q[NUM_TRACKERS-2:0], 1'b1};
-
-  always_comb begin
-    alloc_tracker.id = slots_egress_pick_write.aw.id;
-    alloc_tracker.epoch = slots_egress_pick_write.epoch;
-    alloc_tracker.persistent = slots_egress_pick_write.persistent;
-    alloc_tracker.expired = 1'b0;
-    alloc_tracker.resp = slots_egress_pick_local ? RESP_SLVERR : RESP_OKAY;
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      alloc_id_match[t] = valid[t] && tracker_q[t].id == slots_egress_pick_write.aw.id;
-    end
-  end
-
-  // Downstream B to the oldest outstanding tracker of its ID
-  assign mem_bready = 1'b1;
-  assign b_fire = mem_bvalid && mem_bready;
-
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      b_candidates[t] = valid[t] && !done_q[t] && tracker_q[t].id == mem_b.id;
-    end
-  end
-
-  assign b_found = |b_candidates;
-  assign b_index = lowest(b_candidates);
-
-  // Upstream B: oldest done tracker that is first of its ID
-  assign up_candidates = valid & done_q & first_q;
-  assign up_found = |up_candidates;
-  assign up_index = lowest(up_candidates);
-  assign up_load = up_found && (!up_valid_q || l2_bready);
-
-  // The next tracker of a freed tracker's ID becomes first one cycle later.
-  // Until then that ID has no first tracker, so nothing of it can leave.
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      refresh_candidates[t] = valid[t] && tracker_q[t].id == refresh_id_q;
-    end
-  end
-
-  assign refresh_found = refresh_valid_q && (|refresh_candidates);
-  assign refresh_index = lowest(refresh_candidates);
-
-  // Positions at and above the leaving tracker take the one above them. The
-  // mask is a prefix OR in log depth, and l2_bready only enters at the end.
-  always_comb begin
-    leave_mask = up_candidates;
-    for (int span = 1; span < NUM_TRACKERS; span = span * 2) begin
-      for (int t = NUM_TRACKERS - 1; t >= span; t--) begin
-        leave_mask[t] = leave_mask[t] || leave_mask[t-span];
-      end
-    end
-  end
-
-  // Tracker updates in place, then the queue closes up over a leaving tracker.
-  // A B, a refresh and an allocation never touch the tracker that leaves.
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      tracker_held[t] = tracker_q[t];
-      done_held[t] = done_q[t];
-      first_held[t] = first_q[t];
-    end
-    valid_held = valid_q;
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (take && alloc_slot[t]) begin
-        tracker_held[t] = alloc_tracker;
-        done_held[t] = slots_egress_pick_local;
-        first_held[t] = !(|alloc_id_match);
-        valid_held[t] = 1'b1;
-      end
-    end
-    if (b_fire && b_found) begin
-      done_held[b_index] = 1'b1;
-      tracker_held[b_index].resp = mem_b.resp;
-    end
-    if (refresh_found) begin
-      first_held[refresh_index] = 1'b1;
-    end
-    if (watch_expire) begin
-      tracker_held[watch_index].expired = 1'b1;
-    end
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (up_load && leave_mask[t]) begin
-        if (t == NUM_TRACKERS - 1) begin
-          tracker_d[t] = '0;
-          done_d[t] = 1'b0;
-          first_d[t] = 1'b0;
-          valid_d[t] = 1'b0;
-        end else begin
-          tracker_d[t] = tracker_held[t+1];
-          done_d[t] = done_held[t+1];
-          first_d[t] = first_held[t+1];
-          valid_d[t] = valid_held[t+1];
-        end
-      end else begin
-        tracker_d[t] = tracker_held[t];
-        done_d[t] = done_held[t];
-        first_d[t] = first_held[t];
-        valid_d[t] = valid_held[t];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NUM_TRACKERS; t++) begin
-        tracker_q[t] <= '0;
-      end
-      done_q  <= '0;
-      first_q <= '0;
-      valid_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TRACKERS; t++) begin
-        tracker_q[t] <= tracker_d[t];
-      end
-      done_q  <= done_d;
-      first_q <= first_d;
-      valid_q <= valid_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refresh_valid_q <= 1'b0;
-      refresh_id_q    <= '0;
-    end else begin
-      refresh_valid_q <= up_load;
-      if (up_load) begin
-        refresh_id_q <= tracker_q[up_index].id;
-      end
-    end
-  end
-
-  // Upstream B register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      up_valid_q <= 1'b0;
-      up_b_q     <= '0;
-    end else if (up_load) begin
-      up_valid_q <= 1'b1;
-      up_b_q     <= '{id: tracker_q[up_index].id, resp: tracker_q[up_index].resp};
-    end else if (l2_bready) begin
-      up_valid_q <= 1'b0;
-    end
-  end
-
-  assign l2_bvalid = up_valid_q;
-  assign l2_b = up_b_q;
-
-  // B stage to the epoch unit and the error counter. An expired write's debt
-  // ended at its expiry, so its late B goes to the epoch unit as not
-  // persistent, also when the B comes in the expiry cycle itself.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_stage_valid_q      <= 1'b0;
-      b_stage_id_q         <= '0;
-      b_stage_epoch_q      <= '0;
-      b_stage_persistent_q <= 1'b0;
-      b_stage_resp_q       <= RESP_OKAY;
-    end else begin
-      b_stage_valid_q <= b_fire && b_found;
-      if (b_fire && b_found) begin
-        b_stage_id_q <= mem_b.id;
-        b_stage_epoch_q <= tracker_q[b_index].epoch;
-        b_stage_persistent_q <= tracker_q[b_index].persistent && !tracker_q[b_index].expired
-            && !(watch_expire && watch_index == b_index);
-        b_stage_resp_q <= mem_b.resp;
-      end
-    end
-  end
-
-  // A B with no outstanding write of its ID is taken and dropped
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unexpected_q    <= 1'b0;
-      unexpected_id_q <= '0;
-    end else begin
-      unexpected_q <= b_fire && !b_found;
-      if (b_fire && !b_found) begin
-        unexpected_id_q <= mem_b.id;
-      end
-    end
-  end
-
-  assign egress_regs_unexpected_b = unexpected_q;
-  assign egress_regs_unexpected_b_id = unexpected_id_q;
-
-  assign egress_epoch_b_valid = b_stage_valid_q;
-  assign egress_epoch_b_id = b_stage_id_q;
-  assign egress_epoch_b_epoch = b_stage_epoch_q;
-  assign egress_epoch_b_persistent = b_stage_persistent_q;
-  assign egress_epoch_b_resp = b_stage_resp_q;
-  assign egress_regs_bus_error = b_stage_valid_q
-      && (b_stage_resp_q == RESP_SLVERR || b_stage_resp_q == RESP_DECERR);
-
-  // Watchdog over the oldest outstanding tracker
-  always_comb begin
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      watch_candidates[t] = valid[t] && !done_q[t] && !tracker_q[t].expired;
-    end
-  end
-
-  assign watch_found = |watch_candidates;
-  assign watch_index = lowest(watch_candidates);
-  // The oldest outstanding tracker that has not expired only changes when it
-  // gets its B or expires, because every other one is younger. Positions
-  // move, so we follow those events. An expired write no longer ages, so the
-  // one behind it is timed from the expiry on.
-  assign watch_same = watch_have_q && !watch_done_q && watch_found;
-  assign watch_age = watch_same ? watch_age_q + 1'b1 : '0;
-  assign watch_expire = regs_egress_timeout != '0 && watch_found
-      && watch_age == regs_egress_timeout;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      watch_have_q        <= 1'b0;
-      watch_done_q        <= 1'b0;
-      watch_age_q         <= '0;
-      expiry_valid_q      <= 1'b0;
-      expiry_id_q         <= '0;
-      expiry_epoch_q      <= '0;
-      expiry_persistent_q <= 1'b0;
-    end else begin
-      watch_have_q <= watch_found;
-      watch_done_q <= watch_expire || (b_fire && b_found && watch_found && b_index == watch_index);
-      watch_age_q <= watch_age;
-      expiry_valid_q <= watch_expire;
-      if (watch_expire) begin
-        expiry_id_q         <= tracker_q[watch_index].id;
-        expiry_epoch_q      <= tracker_q[watch_index].epoch;
-        expiry_persistent_q <= tracker_q[watch_index].persistent;
-      end
-    end
-  end
-
-  assign egress_regs_timeout = expiry_valid_q;
-  assign egress_epoch_expiry_valid = expiry_valid_q && expiry_persistent_q;
-  assign egress_epoch_expiry_id = expiry_id_q;
-  assign egress_epoch_expiry_epoch = expiry_epoch_q;
+  // Trackers
+  cpt_persist_trackers u_trackers (
+      .clk                             (clk),
+      .rst_n                           (rst_n),
+      .egress_trackers_alloc_valid     (take),
+      .egress_trackers_alloc_id        (slots_egress_pick_write.aw.id),
+      .egress_trackers_alloc_persistent(slots_egress_pick_write.persistent),
+      .egress_trackers_alloc_local     (slots_egress_pick_local),
+      .egress_trackers_aw_pending      (aw_valid_q),
+      .trackers_egress_space           (tracker_space),
+      .mem_bvalid                      (mem_bvalid),
+      .mem_bready                      (mem_bready),
+      .mem_b                           (mem_b),
+      .l2_bvalid                       (l2_bvalid),
+      .l2_bready                       (l2_bready),
+      .l2_b                            (l2_b),
+      .epoch_egress_drained            (epoch_egress_drained),
+      .egress_epoch_b_valid            (egress_epoch_b_valid),
+      .egress_epoch_b_id               (egress_epoch_b_id),
+      .egress_epoch_b_epoch            (egress_epoch_b_epoch),
+      .egress_epoch_b_persistent       (egress_epoch_b_persistent),
+      .egress_epoch_b_resp             (egress_epoch_b_resp),
+      .egress_epoch_expiry_valid       (egress_epoch_expiry_valid),
+      .egress_epoch_expiry_id          (egress_epoch_expiry_id),
+      .egress_epoch_expiry_epoch       (egress_epoch_expiry_epoch),
+      .regs_egress_timeout             (regs_egress_timeout),
+      .egress_regs_timeout             (egress_regs_timeout),
+      .egress_regs_bus_error           (egress_regs_bus_error),
+      .egress_regs_unexpected_b        (egress_regs_unexpected_b),
+      .egress_regs_unexpected_b_id     (egress_regs_unexpected_b_id)
+  );
 
 endmodule

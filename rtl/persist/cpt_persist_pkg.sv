@@ -111,6 +111,14 @@ package cpt_persist_pkg;
     logic                malformed;
   } pslot_write_t;
 
+  // One write tracker
+  typedef struct packed {
+    logic [PAXI_ID_W-1:0] id;
+    logic                 persistent;
+    logic                 expired;
+    resp_e                resp;
+  } tracker_t;
+
   // One window as the register block drives it, inclusive page bounds
   typedef struct packed {
     logic                  enable;

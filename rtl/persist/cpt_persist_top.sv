@@ -230,6 +230,7 @@ module cpt_persist_top
       .egress_epoch_expiry_valid  (egress_epoch_expiry_valid),
       .egress_epoch_expiry_id     (egress_epoch_expiry_id),
       .egress_epoch_expiry_epoch  (egress_epoch_expiry_epoch),
+      .epoch_egress_drained       (epoch_slots_drained),
       .regs_egress_timeout        (regs_egress_timeout),
       .egress_regs_timeout        (egress_regs_timeout),
       .egress_regs_discarded      (egress_regs_discarded),

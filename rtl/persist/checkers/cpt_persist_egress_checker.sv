@@ -3,94 +3,42 @@
 module cpt_persist_egress_checker
   import cpt_persist_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            slots_egress_pick_valid,
-    input logic                            slots_egress_pick_local,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               slots_egress_pick_valid,
+    input logic               slots_egress_pick_local,
     // Only some fields of the record are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input pslot_write_t                    slots_egress_pick_write,
+    input pslot_write_t       slots_egress_pick_write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            egress_slots_issued_valid,
-    input logic                            egress_slots_freed_valid,
-    input logic                            mem_awvalid,
-    input logic                            mem_awready,
-    input paxi_aw_t                        mem_aw,
-    input logic                            mem_wvalid,
-    input logic                            mem_wready,
-    input paxi_w_t                         mem_w,
-    input logic                            mem_bvalid,
-    input logic                            mem_bready,
-    input paxi_b_t                         mem_b,
-    input logic                            l2_bvalid,
-    input logic                            l2_bready,
-    input paxi_b_t                         l2_b,
+    input logic               egress_slots_issued_valid,
+    input logic               egress_slots_freed_valid,
+    input logic               mem_awvalid,
+    input logic               mem_awready,
+    input paxi_aw_t           mem_aw,
+    input logic               mem_wvalid,
+    input logic               mem_wready,
+    input paxi_w_t            mem_w,
+    input logic               mem_bvalid,
+    input logic               mem_bready,
+    input paxi_b_t            mem_b,
+    input logic               l2_bvalid,
+    input logic               l2_bready,
+    input paxi_b_t            l2_b,
     // Internal
-    input logic                            take,
-    input logic                            tracker_space,
-    input logic         [NUM_TRACKERS-1:0] valid,
-    input logic         [NUM_TRACKERS-1:0] done_q,
-    input logic         [NUM_TRACKERS-1:0] first_q,
-    input logic         [NUM_TRACKERS-1:0] alloc_slot,
-    input logic                            b_found,
-    input logic                            up_load,
-    input logic         [   TRACKER_W-1:0] up_index,
-    input logic         [   TRACKER_W-1:0] b_index,
-    input logic         [             1:0] out_count_q,
-    input logic         [             2:0] job_count_q,
-    input logic                            aw_valid_q
+    input logic               take,
+    input logic               tracker_space,
+    input logic         [1:0] out_count_q,
+    input logic         [2:0] job_count_q,
+    input logic               aw_valid_q
 );
 
   logic up_q;
   logic w_fire;
-  logic b_fire;
-  logic older_same_id;
-  logic [NUM_TRACKERS-1:0][PAXI_ID_W-1:0] id_order_q;
-  logic [NUM_TRACKERS-1:0][PAXI_ID_W-1:0] id_order_d;
-  logic [TRACKER_W:0] id_count_q;
-  logic [TRACKER_W:0] id_count_d;
   logic [BEAT_W:0] beat_q;
   logic [BEAT_W-1:0] len_q[$];
 
   assign w_fire = mem_wvalid && mem_wready;
-  assign b_fire = mem_bvalid && mem_bready;
-
-  // Our own copy of the tracker IDs in issue order
-  always_comb begin
-    id_order_d = id_order_q;
-    id_count_d = id_count_q;
-    if (up_load) begin
-      for (int t = 0; t < NUM_TRACKERS - 1; t++) begin
-        if (TRACKER_W'(t) >= up_index) begin
-          id_order_d[t] = id_order_d[t+1];
-        end
-      end
-      id_count_d = id_count_d - 1'b1;
-    end
-    if (take) begin
-      id_order_d[id_count_d[TRACKER_W-1:0]] = slots_egress_pick_write.aw.id;
-      id_count_d = id_count_d + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_order_q <= '0;
-      id_count_q <= '0;
-    end else begin
-      id_order_q <= id_order_d;
-      id_count_q <= id_count_d;
-    end
-  end
-
-  always_comb begin
-    older_same_id = 1'b0;
-    for (int t = 0; t < NUM_TRACKERS; t++) begin
-      if (TRACKER_W'(t) < up_index && id_order_q[t] == id_order_q[up_index]) begin
-        older_same_id = 1'b1;
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,41 +105,10 @@ module cpt_persist_egress_checker
   // Picks
   a_take_needs_tracker :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    take |-> slots_egress_pick_valid && tracker_space && $onehot(
-      alloc_slot
-  ) && (alloc_slot & valid) == '0);
+    take |-> slots_egress_pick_valid && tracker_space);
 
   a_issued_is_take :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);
-
-  // Trackers
-  c_unexpected_b :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) b_fire && !b_found);
-
-  a_b_to_outstanding :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    b_fire && b_found |-> valid[b_index] && !done_q[b_index]);
-
-  a_free_once :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
-    up_load |-> valid[up_index] && done_q[up_index] && first_q[up_index]);
-
-  a_tracker_count :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) $countones(
-      valid
-  ) == int'(id_count_q));
-
-  // Valid trackers sit at the bottom of the queue
-  a_tracker_packed :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) (valid & (valid + 1'b1)) == '0);
-
-  a_first_only_valid :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) (first_q & ~valid) == '0);
-
-  // Upstream B in each ID's issue order: trackers sit in issue order, so the
-  // one that leaves has no older tracker of its ID
-  a_b_id_order :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) up_load |-> !older_same_id && {1'b0, up_index} < id_count_q);
 
   // Queues
   a_out_bound :
@@ -205,7 +122,8 @@ module cpt_persist_egress_checker
     take && !slots_egress_pick_local |-> !aw_valid_q);
 
   c_trackers_full :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) valid[NUM_TRACKERS-1]);
+  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
+    slots_egress_pick_valid && !tracker_space);
 
   c_w_back_to_back :
   cover property (@(posedge clk) disable iff (!up_q || !rst_n) w_fire && mem_w.last ##1 w_fire);

@@ -690,3 +690,67 @@ PR-5.
        closes E in the cycle of that B, D moves one cycle later by the
        count-zero rule.
      - ``model_persist_b_stage_current_epoch``, ``persist_pipeline``.
+
+Persist-ordering controller trackers
+------------------------------------
+
+The plan to replace the egress's tracker queue by trackers that never move
+(a next-tracker pointer per tracker, a head, tail and ready bit per ID, and an
+age queue across IDs for the downstream B match and the watchdog) was reviewed
+in the same way before its RTL, by a reviewer with no part in it who was given
+the interface specification and the plan, and that review found PT-1 to PT-3.
+These IDs belong to this section and are unrelated to the page TLB's PT-1 and
+PT-2 above. The linked trackers were then built with the PT-1 fix and passed
+six of the controller's tests in the simulator (``random``, ``errors``,
+``hold_full``, ``watchdog``, ``never_answers`` and ``errors_watchdog``), but ``make synth-persist PERSIST_KEEP=1`` gave the egress
+5,771 cells against 3,951, so the queue was kept, without the epoch field of
+each tracker, and PT-2 and PT-3 were fixed in it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PT-1
+     - In hold, discarded writes P1 and P2 of ID 3 are taken one cycle apart.
+       P1 is its ID's only tracker and leaves upstream in the cycle P2 is
+       taken, so P2 becomes head and tail. The plan gave ready no value there.
+       Cleared, P2 never leaves (hang). Left set, a forwarded write in P2's
+       place would leave before its B.
+     - hang
+     - The linked plan set ready from the new tracker's done bit in that
+       cycle. It does not arise in the queue that was kept, where a new
+       tracker's first bit is set from the trackers present at its take and
+       the first bit of the next tracker of a leaving ID is set one cycle
+       later.
+     - The linked RTL's checker asserted ready against a copy of each ID's
+       list, and that assertion failed in ``hold_full`` on a copy of the RTL
+       with the fix removed.
+       In the queue, ``a_first`` and ``a_up_order`` of the trackers checker,
+       in every test.
+   * - PT-2
+     - A persistent write's B comes back SLVERR in the very cycle its
+       watchdog expires. The B was taken as the write's late B and reported
+       as not persistent, so the log held TIMEOUT and WRITE_ERROR stayed
+       clear, where the specification has the log take the B.
+     - wrong log and interrupt
+     - A failing B in its write's expiry cycle is reported as the persistent
+       write's failure, and the expiry goes to the registers for TIMEOUT but
+       not to the epoch unit, so the write's debt ends once.
+     - ``a_expiry_reported`` of the trackers checker in every test, and
+       ``c_expiry_with_b`` as a cover. No directed test hits the cycle.
+   * - PT-3
+     - A B of ID 5 arrives while ID 5's only write is taken but its AW still
+       waits for ``mem_awready``. The B matched that write, ended its debt and
+       let D move before the write was accepted downstream.
+     - persist order broken by a faulty interconnect
+     - Every take needs an empty AW register, so that write is the top
+       tracker. The B match leaves the top tracker out while the AW register
+       is full, and the B is unexpected.
+     - ``a_b_match`` of the trackers checker and ``a_unexpected_b_flagged``
+       of the top checker, in every test. No test sends a B before its AW
+       handshake.

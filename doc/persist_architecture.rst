@@ -32,9 +32,9 @@ Overview
      - ``cpt_persist_slots``
      - Slot state, age order, eligibility and the registered issue pick
    * - Egress
-     - ``cpt_persist_egress``
-     - Downstream AW and W, the 32 write trackers, B matching, upstream B,
-       watchdog
+     - ``cpt_persist_egress``, ``cpt_persist_trackers``
+     - Downstream AW and W, and in the trackers module the 32 write trackers,
+       B matching, upstream B and the watchdog
    * - Epoch unit
      - ``cpt_persist_epoch``
      - Current and drained epoch, per-epoch counts and error flags, barrier
@@ -373,36 +373,68 @@ next cycle, so the read data drives ``mem_w`` directly. A beat that waits for
 before its last beat leaves, so the repeated read returns the same data. The
 top checker allows a beat position to be read twice only for this repeat.
 
-Trackers are a queue of 32 entries in issue order. An entry holds ID, epoch,
-persistent, expired and the response, with valid, done and first bits beside
-it. A new tracker goes in at the tail, and when one leaves, the entries above
-it move down by one in the same edge, so the position of an entry is its age
-and every free tracker can be used at once. The valid bits are therefore a
+Trackers
+~~~~~~~~
+
+The 32 write trackers sit in ``cpt_persist_trackers``, inside the egress. They
+are a queue of 32 entries in issue order. An entry holds ID, persistent,
+expired and the response (``tracker_t``), with valid, done and first bits
+beside it. A new tracker goes in at the tail, and when one leaves, the entries
+above it move down by one in the same edge, so the position of an entry is its
+age and every free tracker can be used at once. The valid bits are therefore a
 thermometer, a new tracker goes to its first zero, and the entries that move
 are marked by a prefix OR over the leaving candidates, so that neither path
-needs a count or an index compare. Each search is a lowest-index
-search over 32 entries:
+needs a count or an index compare. Each search is a lowest-index search over
+32 entries:
 
 - A downstream B goes to the lowest tracker of its ID that is outstanding
-  (not done, not local). The match is made in the B handshake cycle, which
-  sets done and the response on that edge, and registers the B stage for the
-  epoch unit (ID, epoch, persistent, response), so the epoch unit sees it in
-  the next cycle. ``mem_bready`` is high whenever the block is out of reset. A
-  B with no outstanding tracker of its ID breaks the protocol, and the egress
-  checker reports it.
+  (not done, and a local answer is done from the start). The match is made in
+  the B handshake cycle, which sets done and the response on that edge, and
+  registers the B stage for the epoch unit (ID, epoch, persistent, response),
+  so the epoch unit sees it in the next cycle. ``mem_bready`` is high whenever
+  the block is out of reset.
 - The upstream B takes the lowest tracker that is done and first of its ID
   into the B output register, and the tracker leaves at that moment. The next
   tracker of that ID is found and marked first one cycle later, so one ID can
-  send a B every other cycle, and different IDs one per cycle. A local answer
-  is done from the start with SLVERR.
+  send a B every other cycle, and different IDs one per cycle.
 - The first bit of a new tracker is set when no tracker of its ID is in the
   queue.
+
+A tracker keeps no epoch. A persistent write is issued only while its epoch
+equals D, and D cannot pass an epoch that still owes a write, so from the
+issue until its B or expiry the write's epoch is D. The B stage and the expiry
+register take D (``epoch_slots_drained``) in the cycle of the B handshake or
+of the expiry. The egress checker asserts that every persistent write taken
+has epoch D, and the epoch checker's own count of owed writes would go below
+zero if a B were reported against another epoch. Dropping the 4-bit field
+took 658 cells off the egress.
+
+Every take needs an empty AW register, so a write whose AW still waits there
+is the top tracker. The B match leaves the top tracker out while the AW
+register is full, because no B can answer a write whose AW has not been
+accepted. A B that matches no tracker has no write outstanding downstream. It
+is taken and dropped, and the trackers send the register block a pulse with
+its ID one cycle after the handshake. An expired write keeps its tracker until
+its late B, so that B is not unexpected. The register block counts the pulse
+in ERRORS together with the failing B responses (there is one B per cycle, so
+the two never meet) and delays it one more cycle for IRQ_STATUS.UNEXPECTED_B
+and the log. A failing B or an expiry of the same handshake cycle reaches the
+log from the epoch unit in that same cycle, and the log takes the failure.
 
 Because trackers are taken at issue and leave when the B is loaded upstream,
 a tracker is busy for the B latency plus three cycles. With 32 trackers, line
 writes keep one beat per cycle up to a B latency of 125 cycles. Test
 ``targets`` (``make targets-persist``) measures 1.000 beats per cycle in and out
 at a latency of 100 and 0.640 at 200, against the specification's 0.631.
+
+We also built trackers that never move, with a next-tracker pointer per
+tracker, a head, tail and ready bit per ID, and an age queue of outstanding
+writes for the B match and the watchdog. It sent one B per cycle for one ID,
+but its 832 flops cost about two cells each, and ``make synth-persist
+PERSIST_KEEP=1`` gave the egress 5,771 cells against 3,293 for the queue.
+
+Watchdog
+~~~~~~~~
 
 The watchdog times the oldest tracker that is outstanding and has not expired.
 The oldest such tracker can change only when it gets its B or expires, since
@@ -411,12 +443,27 @@ positions, which move. The age counter restarts at zero on either event and
 expiry fires when it reaches TIMEOUT. The expired tracker is marked, so the
 watchdog moves on to the write behind it and times it from the expiry. Expiry
 is registered once and goes to the registers (STATUS.TIMEOUT) and, for a
-persistent write, to the epoch unit with its ID and epoch, which ends the
-write's debt there. The write keeps its tracker, and its late B still goes
-upstream, but the B stage reports it to the epoch unit as not persistent so
-that it is not counted twice. This also holds for a B that arrives in the
-expiry cycle itself, and we compare the two indices only on the way into the B
+persistent write, to the epoch unit with its ID and D, which ends the write's
+debt there. The write keeps its tracker, and its late B still goes upstream,
+but the B stage reports it to the epoch unit as not persistent so that it is
+not counted twice. We compare the two indices only on the way into the B
 stage register, to keep the B match off the expiry path.
+
+A B for the timed write in its own expiry cycle is taken as that late B when
+it is OKAY. When it fails, the B stage reports it as the persistent write's
+failure, so the log takes the B and IRQ_STATUS.WRITE_ERROR is set, and the
+expiry goes to the registers for TIMEOUT but not to the epoch unit, so the
+debt ends once.
+
+The trackers checker keeps its own copy of the queue with each write's issue
+number. From the copy it asserts that each downstream B goes to the oldest
+write of its ID still owed a B and only once, that an unexpected B is exactly
+one with no such write, that each upstream B is done and the oldest tracker of
+its ID, that first bits, done bits and IDs match the copy, and that the
+watchdog expires exactly when the rule says, on the oldest unexpired write.
+The top checker counts each ID's writes owed a B at both links, so every
+upstream B answers an accepted write and every downstream B of an ID with none
+owed is reported as unexpected.
 
 Reset
 -----
@@ -434,30 +481,32 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gave 12,490 cells without the three register-file
-macros on commit 8888b5d, against the specification's budget of 12,000, with a
-worst setup slack of +16.6 ps at 575 MHz (ideal clock), on ``discard_epoch``
-in the epoch unit. The budget is missed by about 490 cells. On 28c8908, before
-the slot table and egress reductions, the same target gave 13,810 cells. The
-egress output queue without data (8bf403c) accounts for about 500 of them:
-the same target gave 12,731 cells and +18.8 ps on 8bf403c, and 13,233 cells
-and +7.1 ps on the commit before it.
+``make synth-persist`` gave 11,935 cells without the three register-file
+macros on commit 93222c9, within the specification's budget of 12,000, with a
+worst setup slack of +33.0 ps at 575 MHz (ideal clock), in the epoch unit, and
+no endpoint that misses the clock. On 8888b5d, before the egress lost the
+epoch field of its trackers, the same target gave 12,490 cells and +16.6 ps.
+On 28c8908, before the slot table and egress reductions, it gave 13,810 cells.
+The egress output queue without data (8bf403c) accounts for about 500 of
+them: the same target gave 12,731 cells and +18.8 ps on 8bf403c, and 13,233
+cells and +7.1 ps on the commit before it.
 
 With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
-optimization across them, commit 8888b5d gave 12,999 cells: the slot table
-4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the
-ingress 1,352. Its worst kept path, +50.6 ps, is in the egress, and the epoch
-unit has +193.6 ps. Note that the kept figures move from run to run of the
-same unit source (the slot table gave 4,084 in another run), while two flat
-runs of one source gave the same result. The flat epoch path also moves a long
-way with changes in other units.
+optimization across them, commit 93222c9 gave 12,272 cells: the slot table
+3,961, the egress with its trackers 3,296, the epoch unit 1,819, the registers
+1,848 and the ingress 1,311. Its worst kept path, +54.2 ps, runs from the
+slot table's pick into the trackers' first bits. On 8888b5d the kept run gave 12,999 cells with the egress at 3,951. Note
+that the kept figures move from run to run of the same unit source (the slot
+table gave 4,084 in another run), while two flat runs of one source gave the
+same result. The flat epoch path also moves a long way with changes in other
+units.
 
 In the slot table 1,344 cells are the record flops (16 records of 84 bits),
 120 flops hold the age order and 80 the same-ID waits. The rest is the slot
 state, the eligibility and pick, the same-ID search at allocation and the
 16-way select of the picked record for the egress.
 
-In the egress most of the area is the tracker queue (32 entries of 15 bits, valid included,
-with a three-way input each) and its four 32-entry searches. The W output
-queue holds 7 bits an entry, because the beat data is read again from the
-buffer while it waits.
+In the egress most of the area is the tracker queue (32 entries of 11 bits,
+with valid, done and first beside them and a three-way input each) and its
+four 32-entry searches. The W output queue holds 7 bits an entry, because the
+beat data is read again from the buffer while it waits.

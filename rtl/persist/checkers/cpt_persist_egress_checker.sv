@@ -3,34 +3,35 @@
 module cpt_persist_egress_checker
   import cpt_persist_pkg::*;
 (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               slots_egress_pick_valid,
-    input logic               slots_egress_pick_local,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        slots_egress_pick_valid,
+    input logic                        slots_egress_pick_local,
     // Only some fields of the record are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input pslot_write_t       slots_egress_pick_write,
+    input pslot_write_t                slots_egress_pick_write,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               egress_slots_issued_valid,
-    input logic               egress_slots_freed_valid,
-    input logic               mem_awvalid,
-    input logic               mem_awready,
-    input paxi_aw_t           mem_aw,
-    input logic               mem_wvalid,
-    input logic               mem_wready,
-    input paxi_w_t            mem_w,
-    input logic               mem_bvalid,
-    input logic               mem_bready,
-    input paxi_b_t            mem_b,
-    input logic               l2_bvalid,
-    input logic               l2_bready,
-    input paxi_b_t            l2_b,
+    input logic                        egress_slots_issued_valid,
+    input logic                        egress_slots_freed_valid,
+    input logic                        mem_awvalid,
+    input logic                        mem_awready,
+    input paxi_aw_t                    mem_aw,
+    input logic                        mem_wvalid,
+    input logic                        mem_wready,
+    input paxi_w_t                     mem_w,
+    input logic                        mem_bvalid,
+    input logic                        mem_bready,
+    input paxi_b_t                     mem_b,
+    input logic         [PEPOCH_W-1:0] epoch_egress_drained,
+    input logic                        l2_bvalid,
+    input logic                        l2_bready,
+    input paxi_b_t                     l2_b,
     // Internal
-    input logic               take,
-    input logic               tracker_space,
-    input logic         [1:0] out_count_q,
-    input logic         [2:0] job_count_q,
-    input logic               aw_valid_q
+    input logic                        take,
+    input logic                        tracker_space,
+    input logic         [         1:0] out_count_q,
+    input logic         [         2:0] job_count_q,
+    input logic                        aw_valid_q
 );
 
   logic up_q;
@@ -106,6 +107,13 @@ module cpt_persist_egress_checker
   a_take_needs_tracker :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n)
     take |-> slots_egress_pick_valid && tracker_space);
+
+  // The trackers report D as the epoch of every write that owes a B, which
+  // holds because a persistent write is issued only in epoch D
+  a_issue_at_drained :
+  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    take && !slots_egress_pick_local && slots_egress_pick_write.persistent |->
+      slots_egress_pick_write.epoch == epoch_egress_drained);
 
   a_issued_is_take :
   assert property (@(posedge clk) disable iff (!up_q || !rst_n) egress_slots_issued_valid == take);

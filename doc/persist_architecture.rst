@@ -406,8 +406,9 @@ issue until its B or expiry the write's epoch is D. The B stage and the expiry
 register take D (``epoch_slots_drained``) in the cycle of the B handshake or
 of the expiry. The egress checker asserts that every persistent write taken
 has epoch D, and the epoch checker's own count of owed writes would go below
-zero if a B were reported against another epoch. Dropping the 4-bit field
-took 658 cells off the egress.
+zero if a B were reported against another epoch. Without the 4-bit field the
+egress has 3,296 cells in ``make synth-persist PERSIST_KEEP=1`` on 93222c9,
+against 3,951 on 8888b5d.
 
 Every take needs an empty AW register, so a write whose AW still waits there
 is the top tracker. The B match leaves the top tracker out while the AW
@@ -430,8 +431,9 @@ at a latency of 100 and 0.640 at 200, against the specification's 0.631.
 We also built trackers that never move, with a next-tracker pointer per
 tracker, a head, tail and ready bit per ID, and an age queue of outstanding
 writes for the B match and the watchdog. It sent one B per cycle for one ID,
-but its 832 flops cost about two cells each, and ``make synth-persist
-PERSIST_KEEP=1`` gave the egress 5,771 cells against 3,293 for the queue.
+but its 832 flops cost about two cells each (every flop of the library has an
+inverted output), and ``make synth-persist PERSIST_KEEP=1`` gave the egress
+5,771 cells on that version, which was not kept.
 
 Watchdog
 ~~~~~~~~

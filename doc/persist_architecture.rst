@@ -431,9 +431,9 @@ at a latency of 100 and 0.640 at 200, against the specification's 0.631.
 We also built trackers that never move, with a next-tracker pointer per
 tracker, a head, tail and ready bit per ID, and an age queue of outstanding
 writes for the B match and the watchdog. It sent one B per cycle for one ID,
-but its 832 flops cost about two cells each (every flop of the library has an
-inverted output), and ``make synth-persist PERSIST_KEEP=1`` gave the egress
-5,771 cells on that version, which was not kept.
+but its 832 flops cost about two cells each (the flops that synthesis picks
+have an inverted output), and ``make synth-persist PERSIST_KEEP=1`` gave the
+egress 5,771 cells on that version, which was not kept.
 
 Watchdog
 ~~~~~~~~

@@ -699,6 +699,8 @@ The plan to replace the egress's tracker queue by trackers that never move
 age queue across IDs for the downstream B match and the watchdog) was reviewed
 in the same way before its RTL, by a reviewer with no part in it who was given
 the interface specification and the plan, and that review found PT-1 to PT-3.
+The second plan, which keeps the queue, was reviewed in the same way and found
+PT-4.
 These IDs belong to this section and are unrelated to the page TLB's PT-1 and
 PT-2 above. The linked trackers were then built with the PT-1 fix and passed
 six of the controller's tests in the simulator (``random``, ``errors``,
@@ -754,3 +756,18 @@ each tracker, and PT-2 and PT-3 were fixed in it.
      - ``a_b_match`` of the trackers checker and ``a_unexpected_b_flagged``
        of the top checker, in every test. No test sends a B before its AW
        handshake.
+   * - PT-4
+     - Persistent write P's B comes back SLVERR in the cycle n of its expiry,
+       and a persistent write Q of P's epoch has its AW handshake in n+1. The
+       specification puts hold in effect from n+1 after an expiry, so Q is
+       discarded. With the PT-2 fix only the B stage reaches the epoch unit,
+       hold starts in n+2, and Q is forwarded (a barrier in n+1 likewise
+       closes an epoch).
+     - port mismatch, no order broken (Q is of the failed epoch)
+     - None in this change. The epoch unit takes a registered expiry, so hold
+       already starts in n+2 after every expiry, with or without a B in that
+       cycle, and the PT-2 fix does not move it. Starting hold in n+1 needs
+       the expiry in the epoch unit in its own cycle, on the path of the
+       discard mask, which is the controller's worst path.
+     - Not covered. The reference model accepts either outcome for writes
+       within two cycles of hold entry.

@@ -153,7 +153,8 @@ module cpt_persist_top_checker
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
     l2_b_fire |-> up_owed_q[l2_b.id] != '0);
 
-  // Every write in the block holds a slot or a tracker
+  // Every write in the block holds a slot or a tracker, or waits in the
+  // upstream B register, which takes it out of its tracker
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       up_total_q <= '0;
@@ -164,7 +165,7 @@ module cpt_persist_top_checker
 
   a_upstream_owed_bound :
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)
-    up_total_q <= OWED_W'(NUM_PSLOTS + NUM_TRACKERS));
+    up_total_q <= OWED_W'(NUM_PSLOTS + NUM_TRACKERS + 1));
 
   a_unexpected_b_flagged :
   assert property (@(posedge clk) disable iff (!up_q || !core_rst_n)

@@ -764,10 +764,10 @@ each tracker, and PT-2 and PT-3 were fixed in it.
        hold starts in n+2, and Q is forwarded (a barrier in n+1 likewise
        closes an epoch).
      - port mismatch, no order broken (Q is of the failed epoch)
-     - None in this change. The epoch unit takes a registered expiry, so hold
-       already starts in n+2 after every expiry, with or without a B in that
-       cycle, and the PT-2 fix does not move it. Starting hold in n+1 needs
-       the expiry in the epoch unit in its own cycle, on the path of the
-       discard mask, which is the controller's worst path.
-     - Not covered. The reference model accepts either outcome for writes
-       within two cycles of hold entry.
+     - The specification now puts hold in effect from n+2 after an expiry,
+       as after a failing B. The epoch unit takes a registered expiry, so hold
+       starts in n+2 after every expiry, with or without a B in that cycle.
+       Starting it in n+1 would put the expiry on the path of the discard
+       mask, which is the controller's worst path.
+     - Not covered exactly. The reference model accepts either outcome for
+       writes within two cycles of hold entry.

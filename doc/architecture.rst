@@ -33,7 +33,7 @@ Units
      - Job
      - Status
    * - Lookup front end
-     - ``cpt_lookup``, ``cpt_context_table``
+     - ``cpt_lookup``, ``cpt_lookup_slots``, ``cpt_context_table``
      - Arbitrates the two L1 ports, runs the three-stage lookup pipeline,
        owns the eight request slots, the two response outputs, the context
        snapshot and the eight-entry context table
@@ -123,6 +123,16 @@ A hit whose stage-1 check fails is answered at once with a page fault. A hit
 whose only failure is the G-stage check goes to the walker as a miss, because
 a guest-page fault must report the GPA and the TLB does not store it. Every
 other miss waits in its slot and is offered to the walker, oldest first.
+
+The front end is two modules. ``cpt_lookup`` holds the arbitration, the
+context snapshot and the three pipeline stages, and it builds what stage 2
+writes into a slot. Its ``cpt_lookup_slots`` holds the slot table: the slot
+states and their age order, the payloads, the registered walk answer and the
+checks of each attached slot, the walker hand-off and the two response
+registers. The slot table tells the arbitration which slots are free and which
+ports are blocked by a waiting response. The lookup checker is bound to
+``cpt_lookup`` and reads the slot table's state through its instance
+(``u_slots``).
 
 A slot stores its tag and port from acceptance on. The rest of the request
 (regime, page, the bits above the VPN and the permission-check fields) goes
@@ -692,7 +702,8 @@ design before the area work, at the default synthesis effort, and the second
 is the current design at the high effort that ``make synth`` now uses. In that
 run ``cpt_range_walker`` holds its two submodules, because keeping them apart
 adds about 200 cells at the new borders, and ``cpt_walk_probe`` counts with the
-page walker.
+page walker. The lookup front end was measured before its slot table became a
+module of its own, and ``cpt_lookup_slots`` counts with it.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +758,7 @@ page walker.
      - 700
      - 736
      - 714
-   * - Lookup front end (``cpt_lookup``)
+   * - Lookup front end (``cpt_lookup`` with its ``cpt_lookup_slots``)
      - 4,200
      - 5,312
      - 4,698

@@ -21,6 +21,7 @@ package cpt_pkg;
   // Request bookkeeping
   localparam int unsigned TAG_W = 3;
   localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned PORT_W = 1;
   localparam int unsigned NUM_SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned NUM_WALKS = 4;
@@ -426,5 +427,85 @@ package cpt_pkg;
       check_result = RESULT_GUEST_PAGE_FAULT;
     end
   endfunction
+
+  // Lookup slot records, written by the front end's pipeline and kept in its
+  // slot table
+
+  // Request fields for the permission check
+  typedef struct packed {
+    access_e access;
+    priv_e   priv;
+    logic    virt;
+    logic    sum;
+    logic    mxr;
+    logic    vmxr;
+  } slot_check_t;
+
+  // A miss waiting for its walk. page is the walker page: the VPN, or the GPA
+  // page for XLATE_G.
+  typedef struct packed {
+    xlate_e          xlate;
+    logic [PN_W-1:0] page;
+    slot_check_t     check;
+  } slot_miss_t;
+
+  // Leaf bits kept in a slot. A translation passes its check only with A set
+  // at each of its stages, U set at the G stage and one of R, W and X set, and
+  // a stage it does not have reports zero, so the port rebuilds A of both
+  // stages and U of the G stage from R, W and X.
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_s1_t;
+
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_g_t;
+
+  // Finished answer. On a guest-page fault ppn holds the GPA page with the
+  // implicit-access flag above it, and the other fields of a fault are
+  // cleared only at the port.
+  typedef struct packed {
+    result_e          result;
+    logic [PPN_W-1:0] ppn;
+    page_size_e       size;
+    slot_perm_s1_t    perm_s1;
+    slot_perm_g_t     perm_g;
+  } slot_resp_t;
+
+  // A slot holds either its miss or its answer, never both
+  localparam int unsigned SLOT_PAYLOAD_W = $bits(slot_resp_t);
+  typedef logic [SLOT_PAYLOAD_W-1:0] slot_payload_t;
+
+  function automatic l1_req_t permission_request(input slot_check_t fields);
+    l1_req_t request;
+    request = '0;
+    request.access = fields.access;
+    request.priv = fields.priv;
+    request.virt = fields.virt;
+    request.sum = fields.sum;
+    request.mxr = fields.mxr;
+    request.vmxr = fields.vmxr;
+    return request;
+  endfunction
+
+  // The bits that the port rebuilds are dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_perm_s1_t slot_perm_s1(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, u: perm.u, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+
+  function automatic slot_perm_g_t slot_perm_g(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

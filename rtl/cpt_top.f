@@ -4,6 +4,7 @@ rtl/cpt_clock_gate.sv
 rtl/cpt_ram_1rw.sv
 rtl/cpt_plru_tree.sv
 rtl/cpt_context_table.sv
+rtl/cpt_lookup_slots.sv
 rtl/cpt_lookup.sv
 rtl/cpt_range_tlb.sv
 rtl/cpt_giga_array.sv

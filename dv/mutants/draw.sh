@@ -24,7 +24,7 @@ test=${3:-}
 
 # Unit files
 case $unit in
-  lookup) names=(cpt_lookup cpt_context_table) ;;
+  lookup) names=(cpt_lookup cpt_lookup_slots cpt_context_table) ;;
   page_tlb) names=(cpt_page_tlb cpt_page_tlb_inv cpt_page_tlb_inv_match cpt_giga_array) ;;
   page_walker) names=(cpt_page_walker cpt_walk_step cpt_walk_probe cpt_fill_queue) ;;
   range_tlb) names=(cpt_range_tlb cpt_plru_tree) ;;

@@ -82,7 +82,7 @@ module cpt_lookup_checker
     end
   end
 
-  // Slot state encodings of cpt_lookup
+  // Slot state encodings of cpt_lookup_slots
   localparam logic [2:0] SLOT_FREE = 3'd0;
   localparam logic [2:0] SLOT_PIPE = 3'd1;
   localparam logic [2:0] SLOT_MISS = 3'd2;
@@ -376,4 +376,17 @@ module cpt_lookup_checker
 
 endmodule
 
-bind cpt_lookup cpt_lookup_checker u_lookup_checker (.*);
+// The slot table's own state is reached through its instance
+bind cpt_lookup cpt_lookup_checker u_lookup_checker (
+    .*,
+    .slot_state_q       (u_slots.slot_state_q),
+    .slot_class_q       (u_slots.slot_class_q),
+    .slot_alloc         (u_slots.slot_alloc),
+    .slot_port_q        (u_slots.slot_port_q),
+    .resp_pick_q        (u_slots.resp_pick_q),
+    .walk_answer_valid_q(u_slots.walk_answer_valid_q),
+    .walk_answer_slots_q(u_slots.walk_answer_slots_q),
+    .slot_answered      (u_slots.slot_answered),
+    .slot_walk_result   (u_slots.slot_walk_result),
+    .walk_answer_q      (u_slots.walk_answer_q)
+);

@@ -21,18 +21,18 @@ module cpt_lookup
 
     input  context_t  ctx_in,
     output snapshot_t lookup_snapshot,
-    output logic     lookup_snapshot_load,
-    input  logic     walker_lookup_idle,
-    input  logic     rwalk_lookup_idle,
+    output logic      lookup_snapshot_load,
+    input  logic      walker_lookup_idle,
+    input  logic      rwalk_lookup_idle,
 
-    output logic        lookup_tlb_valid_s1,
-    output lookup_key_t lookup_tlb_key_s1,
-    output logic [PN_W-1:0] lookup_tlb_page_s2,
-    input  logic        ptlb_lookup_hit_s2,
-    input  hit_t        ptlb_lookup_hit_data_s2,
-    input  logic        ptlb_lookup_block,
-    input  logic        rtlb_lookup_hit_s2,
-    input  hit_t        rtlb_lookup_hit_data_s2,
+    output logic                   lookup_tlb_valid_s1,
+    output lookup_key_t            lookup_tlb_key_s1,
+    output logic        [PN_W-1:0] lookup_tlb_page_s2,
+    input  logic                   ptlb_lookup_hit_s2,
+    input  hit_t                   ptlb_lookup_hit_data_s2,
+    input  logic                   ptlb_lookup_block,
+    input  logic                   rtlb_lookup_hit_s2,
+    input  hit_t                   rtlb_lookup_hit_data_s2,
 
     output logic                         lookup_walker_req_valid,
     input  logic                         walker_lookup_req_ready,
@@ -204,9 +204,9 @@ module cpt_lookup
   end
 
   // Translation regime and key
-  assign sv48_s = snapshot_q.satp.sv48;
+  assign sv48_s  = snapshot_q.satp.sv48;
   assign sv48_vs = snapshot_q.vsatp.sv48;
-  assign sv48_g = snapshot_q.hgatp.sv48;
+  assign sv48_g  = snapshot_q.hgatp.sv48;
 
   always_comb begin
     if (!request_s0.virt) begin
@@ -331,7 +331,7 @@ module cpt_lookup
 
   assign lookup_tlb_page_s2 = page_s2_q;
   assign addr_s2 = {addr_high_s2_q, page_s2_q[VPN_W-1:0]};
-  assign hit_s2  = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
+  assign hit_s2 = rtlb_lookup_hit_s2 || ptlb_lookup_hit_s2;
 
   // Range hits first, reported as 4 KiB
   always_comb begin
@@ -349,7 +349,8 @@ module cpt_lookup
       RESULT_OK,
       hit_data_s2.perm_s1,
       hit_data_s2.perm_g,
-      permission_request(check_s2_q)
+      permission_request(
+          check_s2_q)
   );
 
   // A G-stage denial on a hit needs the GPA, which only the walker has

@@ -22,12 +22,12 @@ module cpt_lookup_slots
     input  logic [    TAG_W-1:0] tag_s0,
 
     // Stage 2 answer or miss
-    input logic                valid_s2,
-    input logic [  SLOT_W-1:0] slot_s2,
-    input logic [  PORT_W-1:0] port_s2,
-    input logic                miss_s2,
-    input logic                answer_s2,
-    input slot_payload_t       payload_s2,
+    input logic                       valid_s2,
+    input logic          [SLOT_W-1:0] slot_s2,
+    input logic          [PORT_W-1:0] port_s2,
+    input logic                       miss_s2,
+    input logic                       answer_s2,
+    input slot_payload_t              payload_s2,
 
     output logic     [NUM_PORTS-1:0] l1_resp_valid,
     input  logic     [NUM_PORTS-1:0] l1_resp_ready,
@@ -266,7 +266,11 @@ module cpt_lookup_slots
     end
 
     assign l1_resp[p] = port_response(
-        tag_pick(resp_pick_q[p], slot_tag_q), slot_resp_t'(payload_pick(resp_pick_q[p], slot_payload_q))
+        tag_pick(
+            resp_pick_q[p], slot_tag_q
+        ),
+        slot_resp_t'(payload_pick(
+            resp_pick_q[p], slot_payload_q))
     );
   end
 
@@ -279,9 +283,9 @@ module cpt_lookup_slots
   assign lookup_walker_req_valid = |slot_miss;
 
   always_comb begin
-    lookup_walker_req.slot = walker_slot;
+    lookup_walker_req.slot  = walker_slot;
     lookup_walker_req.xlate = slot_miss_q[walker_slot].xlate;
-    lookup_walker_req.page = slot_miss_q[walker_slot].page;
+    lookup_walker_req.page  = slot_miss_q[walker_slot].page;
   end
 
   assign slot_to_walker = (lookup_walker_req_valid && walker_lookup_req_ready) ? walker_oldest : '0;
@@ -359,7 +363,7 @@ module cpt_lookup_slots
         end
         SLOT_WALK: begin
           if (slot_answered[i]) begin
-            slot_write[i] = 1'b1;
+            slot_write[i]   = 1'b1;
             slot_state_d[i] = SLOT_RESP;
             slot_class_d[i] = slot_class(SLOT_RESP);
           end
@@ -384,12 +388,13 @@ module cpt_lookup_slots
 
       // Each walking slot checks the answer against its own request
       slot_walk_result[i] = check_result(
-          slot_miss_q[i].xlate,
-          walk_answer_q.fault_early,
-          walk_answer_q.fault_late,
-          walk_answer_q.perm_s1,
-          walk_answer_q.perm_g,
-          permission_request(slot_miss_q[i].check)
+        slot_miss_q[i].xlate,
+        walk_answer_q.fault_early,
+        walk_answer_q.fault_late,
+        walk_answer_q.perm_s1,
+        walk_answer_q.perm_g,
+        permission_request(
+          slot_miss_q[i].check)
       );
       if (slot_state_q[i] != SLOT_WALK) begin
         slot_payload_d[i] = payload_s2;

@@ -100,22 +100,22 @@ module cpt_page_tlb
   endfunction
 
   // Invalidation sequencer
-  logic                                       inv_idle;
-  logic                                       inv_block;
-  logic                                       inv_read;
-  logic        [     PN_W-1:0]                inv_read_page;
-  cmd_t                                       inv_cmd;
-  logic        [  NUM_CTX-1:0]                inv_ctx_match;
-  logic        [  NUM_CTX-1:0]                inv_ctx_vm_match;
-  logic                                       inv_reading;
-  logic        [GIGA_ENTRIES-1:0]             inv_giga_pick;
-  logic                                       inv_clear_all;
-  logic        [PTLB_WAYS-1:0]                inv_clear;
-  ptlb_entry_t [PTLB_WAYS-1:0]                way_entry;
-  logic        [PTLB_WAYS-1:0][     PN_W-1:0] way_entry_page;
-  logic        [PTLB_WAYS-1:0]                row_valid;
-  logic                                       split_fill;
-  logic                                       giga_split_left;
+  logic                                     inv_idle;
+  logic                                     inv_block;
+  logic                                     inv_read;
+  logic        [        PN_W-1:0]           inv_read_page;
+  cmd_t                                     inv_cmd;
+  logic        [     NUM_CTX-1:0]           inv_ctx_match;
+  logic        [     NUM_CTX-1:0]           inv_ctx_vm_match;
+  logic                                     inv_reading;
+  logic        [GIGA_ENTRIES-1:0]           inv_giga_pick;
+  logic                                     inv_clear_all;
+  logic        [   PTLB_WAYS-1:0]           inv_clear;
+  ptlb_entry_t [   PTLB_WAYS-1:0]           way_entry;
+  logic        [   PTLB_WAYS-1:0][PN_W-1:0] way_entry_page;
+  logic        [   PTLB_WAYS-1:0]           row_valid;
+  logic                                     split_fill;
+  logic                                     giga_split_left;
 
   cpt_page_tlb_inv u_inv (
       .clk                   (clk),
@@ -228,16 +228,16 @@ module cpt_page_tlb
   end
 
   // SRAM users by priority: invalidation, fill, lookup
-  logic                                 lookup_read;
-  logic [     PN_W-1:0]                 read_page;
-  stage_e                               read_stage;
-  logic [PTLB_WAYS-1:0]                 ram_ce;
-  logic [PTLB_WAYS-1:0]                 ram_we;
-  logic [PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr;
-  logic [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_wdata;
+  logic                                   lookup_read;
+  logic   [     PN_W-1:0]                 read_page;
+  stage_e                                 read_stage;
+  logic   [PTLB_WAYS-1:0]                 ram_ce;
+  logic   [PTLB_WAYS-1:0]                 ram_we;
+  logic   [PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr;
+  logic   [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_wdata;
   /* verilator lint_off UNUSEDSIGNAL */
   // The pad bits above the entry are written as zero and never read
-  logic [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_rdata;
+  logic   [PTLB_WAYS-1:0][PTLB_ROW_W-1:0] ram_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign lookup_read = lookup_tlb_valid_s1 && !inv_reading && !fill_slot_q;

@@ -25,16 +25,16 @@ module cpt_page_tlb_inv
     output logic      ptlb_sd_split_possible,
 
     // Sequencing
-    output logic               inv_idle,
-    output logic               inv_block,
-    output logic               inv_read,
-    output logic               inv_reading,
-    output logic [   PN_W-1:0] inv_read_page,
-    output cmd_t               inv_cmd,
-    output logic [NUM_CTX-1:0] inv_ctx_match,
-    output logic [NUM_CTX-1:0] inv_ctx_vm_match,
+    output logic                    inv_idle,
+    output logic                    inv_block,
+    output logic                    inv_read,
+    output logic                    inv_reading,
+    output logic [        PN_W-1:0] inv_read_page,
+    output cmd_t                    inv_cmd,
+    output logic [     NUM_CTX-1:0] inv_ctx_match,
+    output logic [     NUM_CTX-1:0] inv_ctx_vm_match,
     output logic [GIGA_ENTRIES-1:0] inv_giga_pick,
-    output logic               inv_clear_all,
+    output logic                    inv_clear_all,
 
     // Compare of the row read in the previous cycle
     input  ptlb_entry_t [PTLB_WAYS-1:0]           way_entry,
@@ -211,10 +211,10 @@ module cpt_page_tlb_inv
 
   always_comb begin
     if (scan_mode) begin
-      inv_read = inv_reading;
+      inv_read  = inv_reading;
       read_last = step_q == STEP_W'(PTLB_SETS - 1);
     end else begin
-      inv_read = inv_reading && (step_q[PROBE_W-1:0] <= probe_span);
+      inv_read  = inv_reading && (step_q[PROBE_W-1:0] <= probe_span);
       read_last = step_q[PROBE_W-1:0] == probe_end;
     end
   end

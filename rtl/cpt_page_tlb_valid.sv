@@ -36,7 +36,7 @@ module cpt_page_tlb_valid
 
   typedef logic [GROUP_ROWS-1:0][WAYS-1:0] group_t;
 
-  group_t                   stored       [GROUPS];
+  group_t                   stored        [GROUPS];
   group_t                   stored_group;
   group_t                   read_group;
   group_t                   copy_q;
@@ -52,8 +52,8 @@ module cpt_page_tlb_valid
   // Hold every gate open in reset and for one cycle after it, with a write
   // value of zero. The bits then clear through their own clock as well, which
   // a simulation needs when rst_n is low from the start and has no edge.
-  logic reset_clear_q;
-  logic clear;
+  logic                     reset_clear_q;
+  logic                     clear;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,14 +65,14 @@ module cpt_page_tlb_valid
 
   assign clear = clear_all || reset_clear_q;
 
-  assign read_index   = read_row[PTLB_SET_W-1:ROW_W];
+  assign read_index = read_row[PTLB_SET_W-1:ROW_W];
   assign change_index = row_s2[PTLB_SET_W-1:ROW_W];
-  assign change_row   = row_s2[ROW_W-1:0];
+  assign change_row = row_s2[ROW_W-1:0];
 
   // Stage 1 read, with the write of this cycle
   assign stored_group = stored[read_index];
-  assign read_group   = (write_q && (write_index_q == read_index)) ? write_group_q : stored_group;
-  assign read_valid   = read_group[read_row[ROW_W-1:0]];
+  assign read_group = (write_q && (write_index_q == read_index)) ? write_group_q : stored_group;
+  assign read_valid = read_group[read_row[ROW_W-1:0]];
 
   // Stage 2 copy. A change of the same group in the read cycle goes into the
   // copy, so that the next change of the group cannot undo it.

@@ -147,18 +147,18 @@ package cpt_pkg;
 
   // Range-table roots are 64-byte aligned node addresses
   typedef struct packed {
-    logic             enable;
-    logic [PA_W-7:0]  node;
+    logic            enable;
+    logic [PA_W-7:0] node;
   } range_root_t;
 
   // Context levels, sampled into the snapshot
   typedef struct packed {
-    satp_t             satp;
-    satp_t             vsatp;
-    hgatp_t            hgatp;
-    range_root_t       range_root_s;
-    range_root_t       range_root_vs;
-    range_root_t       range_root_g;
+    satp_t       satp;
+    satp_t       vsatp;
+    hgatp_t      hgatp;
+    range_root_t range_root_s;
+    range_root_t range_root_vs;
+    range_root_t range_root_g;
   } context_t;
 
   // The part of the context that the block reads, registered by the front end.
@@ -187,12 +187,21 @@ package cpt_pkg;
 
   function automatic snapshot_t context_snapshot(input context_t level);
     snapshot_t snapshot;
-    snapshot.satp = '{sv48: level.satp.mode == MODE_SV48, asid: level.satp.asid,
-                      ppn: level.satp.ppn};
-    snapshot.vsatp = '{sv48: level.vsatp.mode == MODE_SV48, asid: level.vsatp.asid,
-                       ppn: level.vsatp.ppn};
-    snapshot.hgatp = '{sv48: level.hgatp.mode == MODE_SV48, vmid: level.hgatp.vmid,
-                       ppn_high: level.hgatp.ppn[PPN_W-1:2]};
+    snapshot.satp = '{
+        sv48: level.satp.mode == MODE_SV48,
+        asid: level.satp.asid,
+        ppn: level.satp.ppn
+    };
+    snapshot.vsatp = '{
+        sv48: level.vsatp.mode == MODE_SV48,
+        asid: level.vsatp.asid,
+        ppn: level.vsatp.ppn
+    };
+    snapshot.hgatp = '{
+        sv48: level.hgatp.mode == MODE_SV48,
+        vmid: level.hgatp.vmid,
+        ppn_high: level.hgatp.ppn[PPN_W-1:2]
+    };
     snapshot.range_root_s = level.range_root_s;
     snapshot.range_root_vs = level.range_root_vs;
     snapshot.range_root_g = level.range_root_g;
@@ -203,7 +212,7 @@ package cpt_pkg;
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [VA_PAGE_W-1:0] va_page;
-    access_e              access;
+    access_e access;
     priv_e                priv;
     logic                 virt;
     logic                 sum;
@@ -290,14 +299,14 @@ package cpt_pkg;
 
   // 1 GiB array entry (flops)
   typedef struct packed {
-    logic             valid;
-    stage_e           stage;
-    logic [CTX_W-1:0] ctx;
-    logic [PN_W-19:0] page;
-    page_size_e       leaf_size;
+    logic              valid;
+    stage_e            stage;
+    logic [CTX_W-1:0]  ctx;
+    logic [PN_W-19:0]  page;
+    page_size_e        leaf_size;
     logic [PPN_W-19:0] ppn;
-    pte_perm_t        perm_s1;
-    pte_perm_t        perm_g;
+    pte_perm_t         perm_s1;
+    pte_perm_t         perm_g;
   } giga_entry_t;
 
   // Range TLB entry (flops), limit inclusive
@@ -314,15 +323,15 @@ package cpt_pkg;
 
   // Page-TLB or 1 GiB fill from the walker
   typedef struct packed {
-    stage_e            stage;
-    logic [ASID_W-1:0] asid;
-    logic [VMID_W-1:0] vmid;
-    logic [PN_W-1:0]   page;
-    page_size_e        size;
-    page_size_e        leaf_size;
-    logic [PPN_W-1:0]  ppn;
-    pte_perm_t         perm_s1;
-    pte_perm_t         perm_g;
+    stage_e             stage;
+    logic [ASID_W-1:0]  asid;
+    logic [VMID_W-1:0]  vmid;
+    logic [PN_W-1:0]    page;
+    page_size_e         size;
+    page_size_e         leaf_size;
+    logic [PPN_W-1:0]   ppn;
+    pte_perm_t          perm_s1;
+    pte_perm_t          perm_g;
     logic [EPOCH_W-1:0] epoch;
   } fill_t;
 
@@ -356,19 +365,15 @@ package cpt_pkg;
   } ptlb_inv_mode_e;
 
   typedef struct packed {
-    ptlb_inv_mode_e    mode;
-    cmd_t              cmd;
+    ptlb_inv_mode_e     mode;
+    cmd_t               cmd;
     logic [NUM_CTX-1:0] ctx_match;
     logic [NUM_CTX-1:0] ctx_vm_match;
   } ptlb_inv_t;
 
   // Stage-1 permission check of a leaf. A and D follow Svade.
-  function automatic logic stage1_denied(
-      input pte_perm_t perm,
-      input access_e access,
-      input priv_e priv,
-      input logic sum,
-      input logic mxr_any);
+  function automatic logic stage1_denied(input pte_perm_t perm, input access_e access,
+                                         input priv_e priv, input logic sum, input logic mxr_any);
     logic readable;
     readable = perm.r | (perm.x & mxr_any);
     stage1_denied = 1'b0;
@@ -383,10 +388,8 @@ package cpt_pkg;
   endfunction
 
   // G-stage permission check of a leaf; every access counts as U-mode
-  function automatic logic gstage_denied(
-      input pte_perm_t perm,
-      input access_e access,
-      input logic mxr);
+  function automatic logic gstage_denied(input pte_perm_t perm, input access_e access,
+                                         input logic mxr);
     logic readable;
     readable = perm.r | (perm.x & mxr);
     gstage_denied = 1'b0;
@@ -407,19 +410,17 @@ package cpt_pkg;
   endfunction
 
   // Result of one request against a walk outcome or a TLB hit
-  function automatic result_e check_result(
-      input xlate_e xlate,
-      input result_e fault_early,
-      input result_e fault_late,
-      input pte_perm_t perm_s1,
-      input pte_perm_t perm_g,
-      input l1_req_t req);
+  function automatic result_e check_result(input xlate_e xlate, input result_e fault_early,
+                                           input result_e fault_late, input pte_perm_t perm_s1,
+                                           input pte_perm_t perm_g, input l1_req_t req);
     check_result = RESULT_OK;
     if (fault_early != RESULT_OK) begin
       check_result = fault_early;
-    end else if (xlate_has_stage1(xlate) &&
-                 stage1_denied(perm_s1, req.access, req.priv, req.sum,
-                               req.mxr | (req.virt & req.vmxr))) begin
+    end else if (xlate_has_stage1(
+            xlate
+        ) && stage1_denied(
+            perm_s1, req.access, req.priv, req.sum, req.mxr | (req.virt & req.vmxr)
+        )) begin
       check_result = RESULT_PAGE_FAULT;
     end else if (fault_late != RESULT_OK) begin
       check_result = fault_late;

@@ -17,16 +17,16 @@ module cpt_range_tlb
     // Lookup
     /* verilator lint_off UNUSEDSIGNAL */
     // The key ASID and VMID are resolved to context indices upstream
-    input  lookup_key_t                    lookup_tlb_key_s1,
+    input  lookup_key_t                         lookup_tlb_key_s1,
     // The key page one cycle later, for the offset add
-    input  logic        [PN_W-1:0]         lookup_tlb_page_s2,
+    input  logic        [PN_W-1:0]              lookup_tlb_page_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           lookup_tlb_valid_s1,
-    input  logic        [1:0]              ctx_cur_valid,
-    input  logic        [1:0][  CTX_W-1:0] ctx_cur_idx,
-    input  logic        [1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
-    output logic                           rtlb_lookup_hit_s2,
-    output hit_t                           rtlb_lookup_hit_data_s2,
+    input  logic                                lookup_tlb_valid_s1,
+    input  logic        [     1:0]              ctx_cur_valid,
+    input  logic        [     1:0][  CTX_W-1:0] ctx_cur_idx,
+    input  logic        [     1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+    output logic                                rtlb_lookup_hit_s2,
+    output hit_t                                rtlb_lookup_hit_data_s2,
 
     // Fill
     input  logic         rwalk_rtlb_fill_valid,
@@ -88,7 +88,9 @@ module cpt_range_tlb
     payload.limit = fill.limit;
     payload.offset = fill.offset;
     payload.s1_d = fill.perm_s1.d;
-    payload.s1_gux_wr = {fill.perm_s1.g, fill.perm_s1.u, fill.perm_s1.x, fill.perm_s1.w, fill.perm_s1.r};
+    payload.s1_gux_wr = {
+      fill.perm_s1.g, fill.perm_s1.u, fill.perm_s1.x, fill.perm_s1.w, fill.perm_s1.r
+    };
     payload.g_d = fill.perm_g.d;
     payload.g_xwr = {fill.perm_g.x, fill.perm_g.w, fill.perm_g.r};
     payload.g_g = fill.perm_g.g;
@@ -154,8 +156,8 @@ module cpt_range_tlb
   logic         [RANGE_ENTRIES-1:0] fill_set;
 
   for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
-    logic                 payload_clk;
-    payload_t             payload_q;
+    logic     payload_clk;
+    payload_t payload_q;
 
     cpt_clock_gate u_payload_gate (
         .clk      (clk),
@@ -173,7 +175,7 @@ module cpt_range_tlb
   // Comparators. Both sides always take the stage-1 key page. Entries end
   // below 2^36 pages, so a page with bit 36 or 37 set is above every limit
   // and at or above every base.
-  logic [     VPN_W-1:0] key_page;
+  logic [        VPN_W-1:0] key_page;
   logic                     key_above_space;
   logic [RANGE_ENTRIES-1:0] base_at_or_below;
   logic [RANGE_ENTRIES-1:0] limit_at_or_above;

@@ -309,7 +309,7 @@ module cpt_range_walker
   // Each low half's carry is taken every cycle, and the operands of an add
   // hold through its high half
   always_ff @(posedge clk) begin
-    carry_gpa_q <= gpa_low[ADD_LOW_W];
+    carry_gpa_q   <= gpa_low[ADD_LOW_W];
     carry_xlate_q <= xlate_low[ADD_LOW_W];
   end
 
@@ -448,7 +448,7 @@ module cpt_range_walker
       req_addr_high_load = 1'b1;
       req_addr_d = start_root.node;
     end else if (child_capture && !capture_into_vs) begin
-      req_addr_low_load = 1'b1;
+      req_addr_low_load  = 1'b1;
       req_addr_high_load = 1'b1;
     end else if (add_step_q.xlate && cover_hit_q) begin
       req_addr_low_load = 1'b1;
@@ -486,7 +486,7 @@ module cpt_range_walker
   assign req_addr_q = {req_addr_high_q, req_addr_low_q};
 
   assign rwalk_axi_req_valid = state_q == RWALK_ISSUE;
-  assign rwalk_axi_req_addr  = {req_addr_q, 6'b0};
+  assign rwalk_axi_req_addr = {req_addr_q, 6'b0};
 
   // VS node address (a GPA), later the GPA page of the final G search
   always_comb begin
@@ -498,7 +498,7 @@ module cpt_range_walker
       vs_node_high_load = 1'b1;
       vs_node_d = lookup_snapshot.range_root_vs.node;
     end else if (child_capture && capture_into_vs) begin
-      vs_node_low_load = 1'b1;
+      vs_node_low_load  = 1'b1;
       vs_node_high_load = 1'b1;
     end else if (add_step_q.gpa) begin
       vs_node_low_load = 1'b1;
@@ -580,7 +580,7 @@ module cpt_range_walker
 
   // G range registers, its bound adds and the fill offset add
   assign grange_range_load = descriptor_hit && descent_q != DESCENT_MAIN;
-  assign grange_attr_take = attr_take && descent_q != DESCENT_MAIN;
+  assign grange_attr_take  = attr_take && descent_q != DESCENT_MAIN;
 
   cpt_range_grange u_grange (
       .clk             (clk),
@@ -603,12 +603,12 @@ module cpt_range_walker
       .clip_limit      (clip_limit)
   );
 
-  assign grange_attr_q = {grange_offset, grange_perm};
+  assign grange_attr_q  = {grange_offset, grange_perm};
 
   // Fill. A range whose every access faults is not filled: A clear at either
   // stage, or U clear at the G stage, where every access counts as a user one.
   // The page walk of each access then reports the fault.
-  assign fill_virtual = stage_q != STAGE_S;
+  assign fill_virtual   = stage_q != STAGE_S;
   assign fill_ctx_valid = ctx_cur_valid[fill_virtual];
 
   always_comb begin

@@ -126,7 +126,7 @@ module cpt_regs
   logic                           push_op_known;
   logic                           push_allowed;
   logic                           op_write;
-  logic         [   LEN_W-13:0] length_pages;
+  logic         [     LEN_W-13:0] length_pages;
   logic         [       PN_W+1:0] last_page_sum;
   logic         [       PN_W+1:0] sum_plain;
   logic         [       PN_W+1:0] sum_carry;

@@ -33,8 +33,8 @@ module cpt_fill_race_checker
     // Page-TLB writes and valid bits
     input logic [   PTLB_WAYS-1:0]                 ram_we,
     input logic [   PTLB_WAYS-1:0][PTLB_SET_W-1:0] ram_addr,
-    input logic [               3:0][PTLB_WAYS-2:0] small_groups[PTLB_SETS/4],
-    input logic [               3:0]                large_groups[PTLB_SETS/4],
+    input logic [             3:0][ PTLB_WAYS-2:0] small_groups[PTLB_SETS/4],
+    input logic [             3:0]                 large_groups[PTLB_SETS/4],
     input logic [GIGA_ENTRIES-1:0]                 giga_set,
     input logic [GIGA_ENTRIES-1:0]                 giga_valid
 );
@@ -121,24 +121,24 @@ module cpt_fill_race_checker
 endmodule
 
 bind cpt_top cpt_fill_race_checker u_fill_race_checker (
-    .clk                   (clk),
-    .rst_n                 (core_rst_n),
-    .fence_done            (fence_done),
-    .sd_ring_done          (sd_ring_done),
-    .sd_walker_bump        (u_shootdown.sd_walker_bump),
-    .walk_state            (u_page_walker.walk_state_q),
-    .event_valid           (u_page_walker.event_valid),
-    .event_start           (u_page_walker.event_start),
-    .event_walk            (u_page_walker.event_walk),
-    .fill_write            (u_page_walker.u_fill_queue.entry_write),
+    .clk(clk),
+    .rst_n(core_rst_n),
+    .fence_done(fence_done),
+    .sd_ring_done(sd_ring_done),
+    .sd_walker_bump(u_shootdown.sd_walker_bump),
+    .walk_state(u_page_walker.walk_state_q),
+    .event_valid(u_page_walker.event_valid),
+    .event_start(u_page_walker.event_start),
+    .event_walk(u_page_walker.event_walk),
+    .fill_write(u_page_walker.u_fill_queue.entry_write),
     .fill_queued           (u_page_walker.u_fill_queue.entry_valid_q &&
                             !u_page_walker.u_fill_queue.entry_stale),
     .walker_ptlb_fill_valid(walker_ptlb_fill_valid),
     .ptlb_walker_fill_ready(ptlb_walker_fill_ready),
-    .ram_we                (u_page_tlb.ram_we),
-    .ram_addr              (u_page_tlb.ram_addr),
-    .small_groups          (u_page_tlb.u_small_valid.stored),
-    .large_groups          (u_page_tlb.u_large_valid.stored),
-    .giga_set              (u_page_tlb.u_giga.fill_set),
-    .giga_valid            (u_page_tlb.u_giga.valid_q)
+    .ram_we(u_page_tlb.ram_we),
+    .ram_addr(u_page_tlb.ram_addr),
+    .small_groups(u_page_tlb.u_small_valid.stored),
+    .large_groups(u_page_tlb.u_large_valid.stored),
+    .giga_set(u_page_tlb.u_giga.fill_set),
+    .giga_valid(u_page_tlb.u_giga.valid_q)
 );

@@ -39,13 +39,13 @@ module cpt_lookup_checker
     input logic                      walk_answer_valid_q,
     input logic      [NUM_SLOTS-1:0] walk_answer_slots_q,
 
-    input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
-    input logic [NUM_SLOTS-1:0][3:0] slot_class_q,
-    input logic [NUM_SLOTS-1:0] slot_alloc,
-    input logic [NUM_SLOTS-1:0] slot_port_q,
+    input logic [NUM_SLOTS-1:0][          2:0] slot_state_q,
+    input logic [NUM_SLOTS-1:0][          3:0] slot_class_q,
+    input logic [NUM_SLOTS-1:0]                slot_alloc,
+    input logic [NUM_SLOTS-1:0]                slot_port_q,
     input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q,
-    input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
-    input logic                 sd_lookup_key_load,
+    input logic [NUM_SLOTS-1:0]                lookup_sd_resp_pending,
+    input logic                                sd_lookup_key_load,
 
     // Only the leaf bits of the hit and of the walk answer are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -188,7 +188,9 @@ module cpt_lookup_checker
     // The response register names exactly one slot while valid
     a_resp_pick :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-        l1_resp_valid[p] |-> $onehot(resp_pick_q[p]))
+        l1_resp_valid[p] |-> $onehot(
+        resp_pick_q[p]
+    ))
     else note_failure("a_resp_pick");
 
     // The response register holds a sending slot of its own port
@@ -317,14 +319,18 @@ module cpt_lookup_checker
   a_hit_leaf_rebuilt :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       tlb_valid_s2_q && hit_result_s2 == RESULT_OK |->
-      leaf_bits_rebuilt(hit_data_s2.perm_s1, hit_data_s2.perm_g))
+      leaf_bits_rebuilt(
+      hit_data_s2.perm_s1, hit_data_s2.perm_g
+  ))
   else note_failure("a_hit_leaf_rebuilt");
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_walk_leaf
     a_walk_leaf_rebuilt :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         slot_answered[i] && slot_walk_result[i] == RESULT_OK |->
-        leaf_bits_rebuilt(walk_answer_q.perm_s1, walk_answer_q.perm_g))
+        leaf_bits_rebuilt(
+        walk_answer_q.perm_s1, walk_answer_q.perm_g
+    ))
     else note_failure("a_walk_leaf_rebuilt");
   end
 
@@ -339,9 +345,8 @@ module cpt_lookup_checker
   a_snapshot_loaded :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == context_snapshot(
-      $past(
-      ctx_in
-  )))
+      $past(ctx_in)
+  ))
   else note_failure("a_snapshot_loaded");
 
   a_snapshot_held :
@@ -360,18 +365,16 @@ module cpt_lookup_checker
   // value at the release edge.
   a_ctx_changed :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == (context_snapshot(
-      $past(
-      ctx_in
-  )) != snapshot_q))
+      $past(ctx_in)
+  ) != snapshot_q))
   else note_failure("a_ctx_changed");
 
   // A request is translated with the ctx of the cycle before its acceptance
   a_accept_context :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       |accept |-> snapshot_valid_q && snapshot_q == context_snapshot(
-      $past(
-      ctx_in
-  )))
+      $past(ctx_in)
+  ))
   else note_failure("a_accept_context");
 
 endmodule

@@ -14,9 +14,7 @@ module cpt_page_tlb_valid_checker (
   assert property (@(posedge clk) disable iff (!rst_n) clear_all |=> !any_stored && !write_q);
 
   a_write_follows_change :
-  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> $past(
-      write_s2 && !clear_all
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> $past(write_s2 && !clear_all));
 
   c_change_meets_clear :
   cover property (@(posedge clk) disable iff (!rst_n) clear_all && write_s2);

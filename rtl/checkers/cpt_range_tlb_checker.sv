@@ -53,8 +53,9 @@ module cpt_range_tlb_checker
   assert property (@(posedge clk) first_edge_seen && !rst_n |-> !rtlb_rwalk_fill_ready);
 
   a_fill_open_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !sd_rtlb_inv_valid && !sd_apply_q |-> rtlb_rwalk_fill_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !sd_rtlb_inv_valid && !sd_apply_q |-> rtlb_rwalk_fill_ready);
 
   // The walker fills no range whose every access faults, so A is set at each
   // stage and U at the G stage, and these bits are not stored

@@ -3,25 +3,25 @@
 module cpt_range_walker_checker
   import cpt_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input snapshot_t                  lookup_snapshot,
-    input logic                       walker_rwalk_trigger_valid,
+    input logic                    clk,
+    input logic                    rst_n,
+    input snapshot_t               lookup_snapshot,
+    input logic                    walker_rwalk_trigger_valid,
     // Only the stage of the trigger decides whether a search starts
     /* verilator lint_off UNUSEDSIGNAL */
-    input fill_t                      walker_rwalk_trigger,
+    input fill_t                   walker_rwalk_trigger,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                       sd_walker_bump,
-    input logic                       rwalk_axi_req_valid,
-    input logic                       axi_rwalk_req_ready,
-    input logic         [   PA_W-1:0] rwalk_axi_req_addr,
-    input logic                       axi_rwalk_beat_valid,
-    input logic                       axi_rwalk_beat_last,
-    input logic                       rwalk_rtlb_fill_valid,
-    input logic                       rtlb_rwalk_fill_ready,
-    input range_entry_t               rwalk_rtlb_fill,
-    input logic                       rwalk_lookup_idle,
-    input logic         [        2:0] rwalk_regs_error,
+    input logic                    sd_walker_bump,
+    input logic                    rwalk_axi_req_valid,
+    input logic                    axi_rwalk_req_ready,
+    input logic         [PA_W-1:0] rwalk_axi_req_addr,
+    input logic                    axi_rwalk_beat_valid,
+    input logic                    axi_rwalk_beat_last,
+    input logic                    rwalk_rtlb_fill_valid,
+    input logic                    rtlb_rwalk_fill_ready,
+    input range_entry_t            rwalk_rtlb_fill,
+    input logic                    rwalk_lookup_idle,
+    input logic         [     2:0] rwalk_regs_error,
 
     // Internal: the kept G range
     input logic start,
@@ -133,8 +133,9 @@ module cpt_range_walker_checker
   // A G range just found covers the page it was searched for, which is what
   // keeps COVER from starting the same G search twice
   a_g_range_covers :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
-    $rose(grange_valid_q) |-> vs_node_covered);
+  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) $rose(
+      grange_valid_q
+  ) |-> vs_node_covered);
 
   // Error pulses
   a_error_onehot :

@@ -25,16 +25,16 @@ module cpt_regs_checker
     input logic [SEQ_W-1:0] ring_regs_retire_seq,
     input logic             irq,
 
-    input logic [SEQ_W-1:0] submit_seq_q,
-    input logic [SEQ_W-1:0] complete_seq_q,
-    input logic [SEQ_W-1:0] failed_seq,
-    input logic             fail_pending_q,
-    input logic             fail_ack,
+    input logic [      SEQ_W-1:0] submit_seq_q,
+    input logic [      SEQ_W-1:0] complete_seq_q,
+    input logic [      SEQ_W-1:0] failed_seq,
+    input logic                   fail_pending_q,
+    input logic                   fail_ack,
     input logic [RING_TIME_W-1:0] timeout_q,
-    input logic [      2:0] irq_status_q,
-    input logic [      2:0] irq_enable_q,
-    input logic [      4:0] error_q,
-    input logic [    120:0] staging
+    input logic [            2:0] irq_status_q,
+    input logic [            2:0] irq_enable_q,
+    input logic [            4:0] error_q,
+    input logic [          120:0] staging
 );
 
   localparam int unsigned SEQ_WINDOW = 8;

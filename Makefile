@@ -29,6 +29,9 @@ PERSIST_TB_LIST := dv/persist/tb.f
 VERILATOR_LINT := verilator --lint-only -Wall lint/verilator.vlt
 SLANG_LINT := slang -f lint/slang.args
 
+# Every .sv file under rtl/ must match Verible's default format
+FORMAT_CHECK := lint/format_check.sh rtl
+
 # Verilator test builds start every register from a random value. Verilator
 # draws its own seed when given 0, so runs use the test seed plus one. The C++
 # is compiled without optimization, which halves the build time, and the runs
@@ -59,7 +62,7 @@ ci:
 # installed here
 check-tools:
 	@rc=0; \
-	for tool in $(TEAM_TOOLS) verilator slang eqy yosys; do \
+	for tool in $(TEAM_TOOLS) verilator slang verible-verilog-format eqy yosys; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool is not on PATH" >&2; rc=1; }; \
 	done; \
 	exit $$rc
@@ -89,6 +92,7 @@ lint:
 	check slang-persist $(SLANG_LINT) -f $(PERSIST_TOP_LIST) --top cpt_persist_top; \
 	check slang-persist-checkers $(SLANG_LINT) -f $(PERSIST_TOP_LIST) -f $(PERSIST_CHECKER_LIST) \
 	  --top cpt_persist_top; \
+	check format $(FORMAT_CHECK); \
 	exit $$rc
 
 # Tests

@@ -21,6 +21,7 @@ package cpt_pkg;
   // Request bookkeeping
   localparam int unsigned TAG_W = 3;
   localparam int unsigned NUM_PORTS = 2;
+  localparam int unsigned PORT_W = 1;
   localparam int unsigned NUM_SLOTS = 8;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned NUM_WALKS = 4;
@@ -146,18 +147,18 @@ package cpt_pkg;
 
   // Range-table roots are 64-byte aligned node addresses
   typedef struct packed {
-    logic             enable;
-    logic [PA_W-7:0]  node;
+    logic            enable;
+    logic [PA_W-7:0] node;
   } range_root_t;
 
   // Context levels, sampled into the snapshot
   typedef struct packed {
-    satp_t             satp;
-    satp_t             vsatp;
-    hgatp_t            hgatp;
-    range_root_t       range_root_s;
-    range_root_t       range_root_vs;
-    range_root_t       range_root_g;
+    satp_t       satp;
+    satp_t       vsatp;
+    hgatp_t      hgatp;
+    range_root_t range_root_s;
+    range_root_t range_root_vs;
+    range_root_t range_root_g;
   } context_t;
 
   // The part of the context that the block reads, registered by the front end.
@@ -186,12 +187,21 @@ package cpt_pkg;
 
   function automatic snapshot_t context_snapshot(input context_t level);
     snapshot_t snapshot;
-    snapshot.satp = '{sv48: level.satp.mode == MODE_SV48, asid: level.satp.asid,
-                      ppn: level.satp.ppn};
-    snapshot.vsatp = '{sv48: level.vsatp.mode == MODE_SV48, asid: level.vsatp.asid,
-                       ppn: level.vsatp.ppn};
-    snapshot.hgatp = '{sv48: level.hgatp.mode == MODE_SV48, vmid: level.hgatp.vmid,
-                       ppn_high: level.hgatp.ppn[PPN_W-1:2]};
+    snapshot.satp = '{
+        sv48: level.satp.mode == MODE_SV48,
+        asid: level.satp.asid,
+        ppn: level.satp.ppn
+    };
+    snapshot.vsatp = '{
+        sv48: level.vsatp.mode == MODE_SV48,
+        asid: level.vsatp.asid,
+        ppn: level.vsatp.ppn
+    };
+    snapshot.hgatp = '{
+        sv48: level.hgatp.mode == MODE_SV48,
+        vmid: level.hgatp.vmid,
+        ppn_high: level.hgatp.ppn[PPN_W-1:2]
+    };
     snapshot.range_root_s = level.range_root_s;
     snapshot.range_root_vs = level.range_root_vs;
     snapshot.range_root_g = level.range_root_g;
@@ -202,7 +212,7 @@ package cpt_pkg;
   typedef struct packed {
     logic [TAG_W-1:0]     tag;
     logic [VA_PAGE_W-1:0] va_page;
-    access_e              access;
+    access_e access;
     priv_e                priv;
     logic                 virt;
     logic                 sum;
@@ -289,14 +299,14 @@ package cpt_pkg;
 
   // 1 GiB array entry (flops)
   typedef struct packed {
-    logic             valid;
-    stage_e           stage;
-    logic [CTX_W-1:0] ctx;
-    logic [PN_W-19:0] page;
-    page_size_e       leaf_size;
+    logic              valid;
+    stage_e            stage;
+    logic [CTX_W-1:0]  ctx;
+    logic [PN_W-19:0]  page;
+    page_size_e        leaf_size;
     logic [PPN_W-19:0] ppn;
-    pte_perm_t        perm_s1;
-    pte_perm_t        perm_g;
+    pte_perm_t         perm_s1;
+    pte_perm_t         perm_g;
   } giga_entry_t;
 
   // Range TLB entry (flops), limit inclusive
@@ -313,15 +323,15 @@ package cpt_pkg;
 
   // Page-TLB or 1 GiB fill from the walker
   typedef struct packed {
-    stage_e            stage;
-    logic [ASID_W-1:0] asid;
-    logic [VMID_W-1:0] vmid;
-    logic [PN_W-1:0]   page;
-    page_size_e        size;
-    page_size_e        leaf_size;
-    logic [PPN_W-1:0]  ppn;
-    pte_perm_t         perm_s1;
-    pte_perm_t         perm_g;
+    stage_e             stage;
+    logic [ASID_W-1:0]  asid;
+    logic [VMID_W-1:0]  vmid;
+    logic [PN_W-1:0]    page;
+    page_size_e         size;
+    page_size_e         leaf_size;
+    logic [PPN_W-1:0]   ppn;
+    pte_perm_t          perm_s1;
+    pte_perm_t          perm_g;
     logic [EPOCH_W-1:0] epoch;
   } fill_t;
 
@@ -355,19 +365,15 @@ package cpt_pkg;
   } ptlb_inv_mode_e;
 
   typedef struct packed {
-    ptlb_inv_mode_e    mode;
-    cmd_t              cmd;
+    ptlb_inv_mode_e     mode;
+    cmd_t               cmd;
     logic [NUM_CTX-1:0] ctx_match;
     logic [NUM_CTX-1:0] ctx_vm_match;
   } ptlb_inv_t;
 
   // Stage-1 permission check of a leaf. A and D follow Svade.
-  function automatic logic stage1_denied(
-      input pte_perm_t perm,
-      input access_e access,
-      input priv_e priv,
-      input logic sum,
-      input logic mxr_any);
+  function automatic logic stage1_denied(input pte_perm_t perm, input access_e access,
+                                         input priv_e priv, input logic sum, input logic mxr_any);
     logic readable;
     readable = perm.r | (perm.x & mxr_any);
     stage1_denied = 1'b0;
@@ -382,10 +388,8 @@ package cpt_pkg;
   endfunction
 
   // G-stage permission check of a leaf; every access counts as U-mode
-  function automatic logic gstage_denied(
-      input pte_perm_t perm,
-      input access_e access,
-      input logic mxr);
+  function automatic logic gstage_denied(input pte_perm_t perm, input access_e access,
+                                         input logic mxr);
     logic readable;
     readable = perm.r | (perm.x & mxr);
     gstage_denied = 1'b0;
@@ -406,19 +410,17 @@ package cpt_pkg;
   endfunction
 
   // Result of one request against a walk outcome or a TLB hit
-  function automatic result_e check_result(
-      input xlate_e xlate,
-      input result_e fault_early,
-      input result_e fault_late,
-      input pte_perm_t perm_s1,
-      input pte_perm_t perm_g,
-      input l1_req_t req);
+  function automatic result_e check_result(input xlate_e xlate, input result_e fault_early,
+                                           input result_e fault_late, input pte_perm_t perm_s1,
+                                           input pte_perm_t perm_g, input l1_req_t req);
     check_result = RESULT_OK;
     if (fault_early != RESULT_OK) begin
       check_result = fault_early;
-    end else if (xlate_has_stage1(xlate) &&
-                 stage1_denied(perm_s1, req.access, req.priv, req.sum,
-                               req.mxr | (req.virt & req.vmxr))) begin
+    end else if (xlate_has_stage1(
+            xlate
+        ) && stage1_denied(
+            perm_s1, req.access, req.priv, req.sum, req.mxr | (req.virt & req.vmxr)
+        )) begin
       check_result = RESULT_PAGE_FAULT;
     end else if (fault_late != RESULT_OK) begin
       check_result = fault_late;
@@ -426,5 +428,85 @@ package cpt_pkg;
       check_result = RESULT_GUEST_PAGE_FAULT;
     end
   endfunction
+
+  // Lookup slot records, written by the front end's pipeline and kept in its
+  // slot table
+
+  // Request fields for the permission check
+  typedef struct packed {
+    access_e access;
+    priv_e   priv;
+    logic    virt;
+    logic    sum;
+    logic    mxr;
+    logic    vmxr;
+  } slot_check_t;
+
+  // A miss waiting for its walk. page is the walker page: the VPN, or the GPA
+  // page for XLATE_G.
+  typedef struct packed {
+    xlate_e          xlate;
+    logic [PN_W-1:0] page;
+    slot_check_t     check;
+  } slot_miss_t;
+
+  // Leaf bits kept in a slot. A translation passes its check only with A set
+  // at each of its stages, U set at the G stage and one of R, W and X set, and
+  // a stage it does not have reports zero, so the port rebuilds A of both
+  // stages and U of the G stage from R, W and X.
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic u;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_s1_t;
+
+  typedef struct packed {
+    logic d;
+    logic g;
+    logic x;
+    logic w;
+    logic r;
+  } slot_perm_g_t;
+
+  // Finished answer. On a guest-page fault ppn holds the GPA page with the
+  // implicit-access flag above it, and the other fields of a fault are
+  // cleared only at the port.
+  typedef struct packed {
+    result_e          result;
+    logic [PPN_W-1:0] ppn;
+    page_size_e       size;
+    slot_perm_s1_t    perm_s1;
+    slot_perm_g_t     perm_g;
+  } slot_resp_t;
+
+  // A slot holds either its miss or its answer, never both
+  localparam int unsigned SLOT_PAYLOAD_W = $bits(slot_resp_t);
+  typedef logic [SLOT_PAYLOAD_W-1:0] slot_payload_t;
+
+  function automatic l1_req_t permission_request(input slot_check_t fields);
+    l1_req_t request;
+    request = '0;
+    request.access = fields.access;
+    request.priv = fields.priv;
+    request.virt = fields.virt;
+    request.sum = fields.sum;
+    request.mxr = fields.mxr;
+    request.vmxr = fields.vmxr;
+    return request;
+  endfunction
+
+  // The bits that the port rebuilds are dropped here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slot_perm_s1_t slot_perm_s1(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, u: perm.u, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+
+  function automatic slot_perm_g_t slot_perm_g(input pte_perm_t perm);
+    return '{d: perm.d, g: perm.g, x: perm.x, w: perm.w, r: perm.r};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

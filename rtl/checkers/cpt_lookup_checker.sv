@@ -39,13 +39,13 @@ module cpt_lookup_checker
     input logic                      walk_answer_valid_q,
     input logic      [NUM_SLOTS-1:0] walk_answer_slots_q,
 
-    input logic [NUM_SLOTS-1:0][2:0] slot_state_q,
-    input logic [NUM_SLOTS-1:0][3:0] slot_class_q,
-    input logic [NUM_SLOTS-1:0] slot_alloc,
-    input logic [NUM_SLOTS-1:0] slot_port_q,
+    input logic [NUM_SLOTS-1:0][          2:0] slot_state_q,
+    input logic [NUM_SLOTS-1:0][          3:0] slot_class_q,
+    input logic [NUM_SLOTS-1:0]                slot_alloc,
+    input logic [NUM_SLOTS-1:0]                slot_port_q,
     input logic [NUM_PORTS-1:0][NUM_SLOTS-1:0] resp_pick_q,
-    input logic [NUM_SLOTS-1:0] lookup_sd_resp_pending,
-    input logic                 sd_lookup_key_load,
+    input logic [NUM_SLOTS-1:0]                lookup_sd_resp_pending,
+    input logic                                sd_lookup_key_load,
 
     // Only the leaf bits of the hit and of the walk answer are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -82,7 +82,7 @@ module cpt_lookup_checker
     end
   end
 
-  // Slot state encodings of cpt_lookup
+  // Slot state encodings of cpt_lookup_slots
   localparam logic [2:0] SLOT_FREE = 3'd0;
   localparam logic [2:0] SLOT_PIPE = 3'd1;
   localparam logic [2:0] SLOT_MISS = 3'd2;
@@ -188,7 +188,9 @@ module cpt_lookup_checker
     // The response register names exactly one slot while valid
     a_resp_pick :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-        l1_resp_valid[p] |-> $onehot(resp_pick_q[p]))
+        l1_resp_valid[p] |-> $onehot(
+        resp_pick_q[p]
+    ))
     else note_failure("a_resp_pick");
 
     // The response register holds a sending slot of its own port
@@ -317,14 +319,18 @@ module cpt_lookup_checker
   a_hit_leaf_rebuilt :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       tlb_valid_s2_q && hit_result_s2 == RESULT_OK |->
-      leaf_bits_rebuilt(hit_data_s2.perm_s1, hit_data_s2.perm_g))
+      leaf_bits_rebuilt(
+      hit_data_s2.perm_s1, hit_data_s2.perm_g
+  ))
   else note_failure("a_hit_leaf_rebuilt");
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_walk_leaf
     a_walk_leaf_rebuilt :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
         slot_answered[i] && slot_walk_result[i] == RESULT_OK |->
-        leaf_bits_rebuilt(walk_answer_q.perm_s1, walk_answer_q.perm_g))
+        leaf_bits_rebuilt(
+        walk_answer_q.perm_s1, walk_answer_q.perm_g
+    ))
     else note_failure("a_walk_leaf_rebuilt");
   end
 
@@ -339,9 +345,8 @@ module cpt_lookup_checker
   a_snapshot_loaded :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == context_snapshot(
-      $past(
-      ctx_in
-  )))
+      $past(ctx_in)
+  ))
   else note_failure("a_snapshot_loaded");
 
   a_snapshot_held :
@@ -360,20 +365,31 @@ module cpt_lookup_checker
   // value at the release edge.
   a_ctx_changed :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == (context_snapshot(
-      $past(
-      ctx_in
-  )) != snapshot_q))
+      $past(ctx_in)
+  ) != snapshot_q))
   else note_failure("a_ctx_changed");
 
   // A request is translated with the ctx of the cycle before its acceptance
   a_accept_context :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
       |accept |-> snapshot_valid_q && snapshot_q == context_snapshot(
-      $past(
-      ctx_in
-  )))
+      $past(ctx_in)
+  ))
   else note_failure("a_accept_context");
 
 endmodule
 
-bind cpt_lookup cpt_lookup_checker u_lookup_checker (.*);
+// The slot table's own state is reached through its instance
+bind cpt_lookup cpt_lookup_checker u_lookup_checker (
+    .*,
+    .slot_state_q       (u_slots.slot_state_q),
+    .slot_class_q       (u_slots.slot_class_q),
+    .slot_alloc         (u_slots.slot_alloc),
+    .slot_port_q        (u_slots.slot_port_q),
+    .resp_pick_q        (u_slots.resp_pick_q),
+    .walk_answer_valid_q(u_slots.walk_answer_valid_q),
+    .walk_answer_slots_q(u_slots.walk_answer_slots_q),
+    .slot_answered      (u_slots.slot_answered),
+    .slot_walk_result   (u_slots.slot_walk_result),
+    .walk_answer_q      (u_slots.walk_answer_q)
+);

@@ -89,7 +89,9 @@ module cpt_page_walker
   } walk_step_t;
 
   walk_state_e [NUM_WALKS-1:0] walk_state_q;
+  walk_state_e [NUM_WALKS-1:0] walk_state_held;
   walk_state_e [NUM_WALKS-1:0] walk_state_d;
+  walk_state_e event_state;
   logic [NUM_WALKS-1:0] walk_mark_q;
   logic [NUM_WALKS-1:0] walk_mark_d;
   logic [NUM_WALKS-1:0][NUM_SLOTS-1:0] walk_slots_q;
@@ -117,6 +119,13 @@ module cpt_page_walker
   logic start_any_d;
   logic start_replay_d;
   logic [WALK_W-1:0] start_walk_d;
+  logic [NUM_WALKS-1:0] start_want;
+  logic [NUM_WALKS-1:0] start_replay_want;
+  logic stay_any;
+  logic stay_replay;
+  logic [WALK_W-1:0] stay_walk;
+  logic restart_replay;
+  logic [WALK_W-1:0] restart_walk;
   logic event_valid;
   logic event_start;
   logic event_replay;
@@ -272,18 +281,38 @@ module cpt_page_walker
   // Event choice: a PTE return has no ready, so it always wins. Starts and
   // replays share the lower priority, lowest slot first. The pick is made from
   // the next slot states and registered, which keeps it off the event path.
+  // The event's own walk can only restart into the pick, so we pick once with
+  // it and once without, and let restart choose at the end. This keeps the PTE
+  // check ahead of restart off the pick.
   always_comb begin
-    start_any_d = 1'b0;
-    start_replay_d = 1'b0;
-    start_walk_d = '0;
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      start_want[w] = !event_onehot[w] && (walk_state_held[w] inside {WALK_START, WALK_REPLAY});
+      start_replay_want[w] = walk_state_held[w] == WALK_REPLAY;
+    end
+  end
+
+  always_comb begin
+    stay_any = 1'b0;
+    stay_replay = 1'b0;
+    stay_walk = '0;
+    restart_replay = 1'b0;
+    restart_walk = '0;
     for (int w = NUM_WALKS - 1; w >= 0; w--) begin
-      if (walk_state_d[w] inside {WALK_START, WALK_REPLAY}) begin
-        start_any_d = 1'b1;
-        start_replay_d = walk_state_d[w] == WALK_REPLAY;
-        start_walk_d = WALK_W'(w);
+      if (start_want[w]) begin
+        stay_any = 1'b1;
+        stay_replay = start_replay_want[w];
+        stay_walk = WALK_W'(w);
+      end
+      if (start_want[w] || event_onehot[w]) begin
+        restart_replay = start_want[w] && start_replay_want[w];
+        restart_walk   = WALK_W'(w);
       end
     end
   end
+
+  assign start_any_d = restart | stay_any;
+  assign start_replay_d = restart ? restart_replay : stay_replay;
+  assign start_walk_d = restart ? restart_walk : stay_walk;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,39 +530,51 @@ module cpt_page_walker
     end
   end
 
-  // Slot control
+  // Slot control. The event's walk takes the state that its step gives, and
+  // every other walk the state of its own handshakes.
   always_comb begin
-    walk_state_d = walk_state_q;
-    walk_mark_d  = walk_mark_q | walk_covered;
+    walk_state_held = walk_state_q;
+    walk_mark_d = walk_mark_q | walk_covered;
     walk_slots_d = walk_slots_q;
     for (int w = 0; w < NUM_WALKS; w++) begin
       if (key_write[w]) begin
-        walk_state_d[w] = WALK_START;
-        walk_mark_d[w]  = 1'b0;
+        walk_state_held[w] = WALK_START;
+        walk_mark_d[w] = 1'b0;
         walk_slots_d[w] = req_slot_bit;
       end
       if (req_fire && join_found && join_walk == WALK_W'(w)) begin
         walk_slots_d[w] = walk_slots_q[w] | req_slot_bit;
       end
       if (issue_fire && issue_walk == WALK_W'(w)) begin
-        walk_state_d[w] = WALK_WAIT;
+        walk_state_held[w] = WALK_WAIT;
       end
       if (apply_valid_q && apply_walk_q[w]) begin
-        walk_state_d[w] = probe_replay ? WALK_REPLAY : WALK_ISSUE;
+        walk_state_held[w] = probe_replay ? WALK_REPLAY : WALK_ISSUE;
       end
       if (event_onehot[w]) begin
         if (event_start) begin
           walk_mark_d[w] = 1'b0;
         end
-        if (restart) begin
-          walk_state_d[w] = WALK_START;
-        end else if (step_issue) begin
-          walk_state_d[w] = event_probe ? WALK_PROBE : WALK_ISSUE;
-        end else begin
-          walk_state_d[w] = WALK_IDLE;
+        if (!restart && !step_issue) begin
           walk_slots_d[w] = '0;
         end
       end
+    end
+  end
+
+  always_comb begin
+    if (restart) begin
+      event_state = WALK_START;
+    end else if (step_issue) begin
+      event_state = event_probe ? WALK_PROBE : WALK_ISSUE;
+    end else begin
+      event_state = WALK_IDLE;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      walk_state_d[w] = event_onehot[w] ? event_state : walk_state_held[w];
     end
   end
 

@@ -6,7 +6,8 @@
 // which every allocation updates. In every other cycle the same bank matches
 // the shootdown command's ASID and VMID. An allocation always writes a current
 // context: a fill's own, or a missing one of an active mode that the table
-// allocates itself in a cycle without a fill.
+// allocates itself in a cycle without a fill, from the cycle after the
+// recompute on.
 
 module cpt_context_table
   import cpt_pkg::*;
@@ -69,8 +70,8 @@ module cpt_context_table
   ctx_key_t [NUM_CTX-1:0] entry_q;
   ctx_key_t [NUM_CURRENT-1:0] current_key;
   logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match_q;
-  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_match;
-  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] current_vm_match;
+  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] recompute_match;
+  logic [NUM_CURRENT-1:0][NUM_CTX-1:0] recompute_vm_match;
   logic [NUM_CTX-1:0] current_any;
   logic recompute_q;
   logic [ASID_W-1:0] asid_operand;
@@ -129,42 +130,41 @@ module cpt_context_table
     end
   end
 
-  // Current matches, from the registered masks or, when recomputed, the compare
+  // Recomputed matches go straight into the registered masks. Allocation reads
+  // only the registers, so the recompute flag and its comparators stay off the
+  // allocation index that the 1 GiB array compares in a fill slot.
   always_comb begin
     for (int i = 0; i < NUM_CTX; i++) begin
-      if (recompute_q) begin
-        current_vm_match[0][i] = entry_valid_q[i] && !entry_q[i].virt;
-        current_vm_match[1][i] = entry_valid_q[i] && entry_q[i].virt && vmid_equal[i];
-        current_match[0][i] = current_vm_match[0][i] && asid_equal[i];
-        current_match[1][i] = current_vm_match[1][i] && vs_asid_equal[i];
-      end else begin
-        current_vm_match[0][i] = ctx_cur_vm_mask[0][i];
-        current_vm_match[1][i] = ctx_cur_vm_mask[1][i];
-        current_match[0][i] = current_match_q[0][i];
-        current_match[1][i] = current_match_q[1][i];
-      end
+      recompute_vm_match[0][i] = entry_valid_q[i] && !entry_q[i].virt;
+      recompute_vm_match[1][i] = entry_valid_q[i] && entry_q[i].virt && vmid_equal[i];
+      recompute_match[0][i] = recompute_vm_match[0][i] && asid_equal[i];
+      recompute_match[1][i] = recompute_vm_match[1][i] && vs_asid_equal[i];
     end
-    current_any = current_match[0] | current_match[1];
   end
 
-  // Own allocation of a missing current context, V=0 first
+  assign current_any = current_match_q[0] | current_match_q[1];
+
+  // Own allocation of a missing current context, V=0 first. In the recompute
+  // cycle the registered masks still hold the old snapshot, so the table waits
+  // a cycle. No fill arrives then, because the front end loads a snapshot only
+  // while the walker and its fill queue are idle.
   assign current_active[0] = lookup_snapshot.satp.sv48;
   assign current_active[1] = lookup_snapshot.vsatp.sv48 || lookup_snapshot.hgatp.sv48;
 
   always_comb begin
     for (int v = 0; v < NUM_CURRENT; v++) begin
-      current_missing[v] = current_active[v] && !(|current_match[v]);
+      current_missing[v] = current_active[v] && !(|current_match_q[v]);
     end
   end
 
-  assign self_alloc = !alloc_valid && (|current_missing);
-  assign self_virt = !current_missing[0];
-  assign alloc_any = alloc_valid || self_alloc;
+  assign self_alloc  = !recompute_q && !alloc_valid && (|current_missing);
+  assign self_virt   = !current_missing[0];
+  assign alloc_any   = alloc_valid || self_alloc;
 
   // Allocation
-  assign alloc_sel = alloc_valid ? alloc_virt : self_virt;
-  assign alloc_key = current_key[alloc_sel];
-  assign alloc_match = current_match[alloc_sel];
+  assign alloc_sel   = alloc_valid ? alloc_virt : self_virt;
+  assign alloc_key   = current_key[alloc_sel];
+  assign alloc_match = current_match_q[alloc_sel];
 
   // Victim: lowest invalid entry, else the first non-current one from rr_next_q
   // on. At most two entries are current, so one is always left.
@@ -228,8 +228,8 @@ module cpt_context_table
   end
 
   // Registered masks and outputs, as the table will be after this cycle's
-  // write. A written entry holds the current context of alloc_sel, so it
-  // matches that V and not the other.
+  // recompute or write. A written entry holds the current context of
+  // alloc_sel, so it matches that V and not the other.
   assign current_update = recompute_q || alloc_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,8 +242,13 @@ module cpt_context_table
       for (int v = 0; v < NUM_CURRENT; v++) begin
         logic [NUM_CTX-1:0] next_match;
         for (int i = 0; i < NUM_CTX; i++) begin
-          next_match[i] = entry_write[i] ? alloc_sel == 1'(v) : current_match[v][i];
-          ctx_cur_vm_mask[v][i] <= entry_write[i] ? alloc_sel == 1'(v) : current_vm_match[v][i];
+          if (recompute_q) begin
+            next_match[i] = recompute_match[v][i];
+            ctx_cur_vm_mask[v][i] <= recompute_vm_match[v][i];
+          end else begin
+            next_match[i] = entry_write[i] ? alloc_sel == 1'(v) : current_match_q[v][i];
+            ctx_cur_vm_mask[v][i] <= entry_write[i] ? alloc_sel == 1'(v) : ctx_cur_vm_mask[v][i];
+          end
         end
         current_match_q[v] <= next_match;
         ctx_cur_valid[v] <= |next_match;

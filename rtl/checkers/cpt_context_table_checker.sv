@@ -13,7 +13,7 @@ module cpt_context_table_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input snapshot_t lookup_snapshot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     lookup_snapshot_load,
+    input logic      lookup_snapshot_load,
 
     input logic              alloc_valid,
     input logic              alloc_virt,
@@ -140,15 +140,28 @@ module cpt_context_table_checker
     else note_failure("a_host_vmid");
   end
 
+  // The table allocates a missing context from the cycle after the recompute on
   for (genvar v = 0; v < 2; v++) begin : g_own_alloc
     a_own_alloc :
     assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
-        !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
+        !recompute_due_q && !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
         !$stable(
         lookup_snapshot
     ) || |current_match[v])
     else note_failure("a_own_alloc");
   end
+
+  // Nothing is allocated in the recompute cycle, and no fill arrives in it
+  a_recompute_no_fill :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      recompute_due_q |-> !alloc_valid && !ctx_evict_valid)
+  else note_failure("a_recompute_no_fill");
+
+  a_recompute_quiet :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) recompute_due_q |=> $stable(
+      entry_valid_q
+  ))
+  else note_failure("a_recompute_quiet");
 
   a_own_alloc_quiet :
   assert property (@(posedge clk) disable iff (!checking_q || !rst_n)

@@ -1007,9 +1007,10 @@ module tb_lookup;
         bit own_alloc;
         alloc_key = {alloc_virt, alloc_asid, alloc_vmid};
         own_alloc = 0;
-        if (!alloc_valid) begin
+        if (!alloc_valid && !recompute_due) begin
           // Without a fill's allocation, the table allocates a missing current
-          // context of an active mode itself, V=0 first
+          // context of an active mode itself, V=0 first, but not in the
+          // recompute cycle after a load
           for (int v = 1; v >= 0; v--) begin
             bit present;
             present = 0;
@@ -1219,13 +1220,15 @@ module tb_lookup;
             !walks[1].active && !walks[2].active && !walks[3].active;
       end
 
-      // Context table stimulus. A fill carries the current context of its V.
+      // Context table stimulus. A fill carries the current context of its V,
+      // and none comes in the cycle after a snapshot load, because a load
+      // needs an idle walker with an empty fill queue.
       begin
         bit virt;
         logic [ASID_W+VMID_W:0] key;
         virt = chance(50);
         key = current_key(virt);
-        alloc_valid <= chance(alloc_rate);
+        alloc_valid <= chance(alloc_rate) && !lookup_snapshot_load;
         alloc_virt <= virt;
         alloc_asid <= key[ASID_W+VMID_W-1:VMID_W];
         alloc_vmid <= key[VMID_W-1:0];

@@ -230,6 +230,31 @@ end loads no snapshot while a shootdown holds it, and a bump comes at least
 three cycles after the hold starts, so a bump never falls in a recompute
 cycle.
 
+The recompute writes its result straight into the masks and the current
+indices, and allocation (the match, the victim and the index given to a fill)
+reads only those registers. This keeps the recompute flag and the comparators
+off the index that the 1 GiB array compares in a fill slot, which was a
+critical path. The cost is that a current context missing from the table is
+allocated one cycle later, in the cycle after the recompute. We checked what
+that cycle can see:
+
+- A request accepted in the recompute cycle reaches stage 1 in the next one,
+  when the current index of a missing context is still not valid. It cannot
+  hit an entry of its own context, which it also could not with a freshly
+  allocated index, because eviction clears every entry of the victim's index.
+  Global and G-stage entries match it through the VMID mask as usual, which
+  may include those of the victim until the eviction at the end of that cycle.
+  A global entry holds the same translation in every context of its V and
+  VMID, so such a hit is correct.
+- No fill arrives in the recompute cycle, because the snapshot loads only
+  while the walker has no walk and an empty fill queue, and the checker
+  asserts it. The first walk starts several cycles later, when both indices
+  are valid again. A walk that found its index not valid would only skip the
+  walk caches.
+- A shootdown accepted in the load cycle bumps two cycles after the recompute
+  at the earliest, after the table's own allocation, so the shared
+  comparators are never needed twice in one cycle.
+
 Evicting a valid entry invalidates every flop entry with that index in the
 same cycle, except one being filled with it. Walks
 carry full ASID and VMID and resolve the index only when they fill, so an
@@ -246,6 +271,13 @@ first because it cannot wait, otherwise the start of a walk. Each walk holds
 its page, regime, the mask of front-end slots attached to it, its start epoch,
 its restart mark, the level and table address, an attempt count, and the
 two-dimensional state that nested walks will use.
+
+The start to serve next (the lowest walk waiting to start or to replay a
+G-stage leaf) is chosen one cycle ahead and registered. The walk of the
+current event can only join the waiting walks by restarting, and whether it
+restarts is known only after the PTE check. The choice is therefore made
+twice, with and without that walk, from the states that the other handshakes
+give, and the restart selects one of the two at the end.
 
 A waiting miss whose page and regime equal those of a running walk joins it
 instead of starting another, unless that walk has already answered. Because all

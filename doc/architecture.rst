@@ -684,7 +684,7 @@ and the README lists each measured figure with its make target.
      - 38,000
      - Clock gates on the enabled banks, context indices in the flop arrays,
        valid bits in row groups, per-level walk-cache tags. ``make synth``
-       gives 37,031
+       gives 36,995
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -715,9 +715,9 @@ which the stock ASAP7 flow marks as don't-use.
 Cells by unit
 ~~~~~~~~~~~~~
 
-The flat ``make synth`` run is the figure of record: 37,031 cells. The table
+The flat ``make synth`` run is the figure of record: 36,995 cells. The table
 splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
-below kept, which gives 38,034 cells in all, because synthesis cannot optimize
+below kept, which gives 38,174 cells in all, because synthesis cannot optimize
 across the kept borders. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
@@ -737,64 +737,64 @@ page walker.
    * - Range TLB (``cpt_range_tlb``, ``cpt_plru_tree``)
      - 9,600
      - 10,712
-     - 9,419
+     - 9,582
    * - Range walker (``cpt_range_walker`` with its ``cpt_range_node_decode``
        and ``cpt_range_grange``)
      - 2,100
      - 2,544
-     - 2,294
+     - 2,290
    * - Shootdown engine (``cpt_shootdown``)
      - 800
      - 766
-     - 684
+     - 689
    * - Page TLB (``cpt_page_tlb`` and its two ``cpt_page_tlb_valid``)
      - 3,900
      - 6,814
-     - 2,927
+     - 2,925
    * - Page TLB invalidation (``cpt_page_tlb_inv`` with its match units)
      - 1,200
      - 1,329
-     - 1,089
+     - 1,073
    * - 1 GiB array (``cpt_giga_array``)
      - 1,900
      - 2,657
-     - 1,534
+     - 1,535
    * - Stage-1 walk cache (``cpt_walk_cache``)
      - 2,700
      - 3,990
-     - 2,603
+     - 2,619
    * - G-stage walk cache (``cpt_walk_cache``)
      - 2,700
      - 4,221
-     - 2,822
+     - 2,810
    * - Page walker (``cpt_page_walker`` with ``cpt_walk_probe``)
      - 3,500
      - 3,924
-     - 3,615
+     - 3,617
    * - Walk step (``cpt_walk_step``)
      - 800
      - 821
-     - 690
+     - 682
    * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
      - 700
      - 736
-     - 714
+     - 711
    * - Lookup front end (``cpt_lookup``)
      - 4,200
      - 5,312
-     - 4,698
+     - 4,715
    * - Context table (``cpt_context_table``)
      - 1,500
      - 2,168
-     - 1,247
+     - 1,222
    * - Ring node (``cpt_ring_node``, ``cpt_ring_rx``)
      - 2,900
      - 3,069
-     - 2,713
+     - 2,711
    * - Register block (``cpt_regs``)
      - 1,000
      - 1,070
-     - 950
+     - 964
 
 The G-stage walk cache, the page walker, the lookup, the range walker and the
 AXI master with the fill queue are still over their budgets, and

@@ -39,10 +39,10 @@ module cpt_fill_queue
     walker_ptlb_fill.epoch = walker_epoch;
   end
 
-  assign entry_take = walker_ptlb_fill_valid & ptlb_walker_fill_ready;
-  assign entry_free = !entry_valid_q | entry_take | entry_stale;
+  assign entry_take  = walker_ptlb_fill_valid & ptlb_walker_fill_ready;
+  assign entry_free  = !entry_valid_q | entry_take | entry_stale;
   assign entry_write = push_valid & entry_free;
-  assign queue_busy = entry_valid_q;
+  assign queue_busy  = entry_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -18,14 +18,14 @@ module cpt_giga_array
     input logic rst_n,
 
     // Lookup
-    input  stage_e                         lookup_stage_s1,
-    input  logic   [PN_W-GIGA_BITS-1:0]    lookup_page_s1,
-    input  logic   [     1:0]              ctx_cur_valid,
-    input  logic   [     1:0][  CTX_W-1:0] ctx_cur_idx,
-    input  logic   [     1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
-    input  logic   [GIGA_BITS-1:0]         lookup_offset_s2,
-    output logic                           giga_hit_s2,
-    output hit_t                           giga_hit_data_s2,
+    input  stage_e                                   lookup_stage_s1,
+    input  logic   [PN_W-GIGA_BITS-1:0]              lookup_page_s1,
+    input  logic   [               1:0]              ctx_cur_valid,
+    input  logic   [               1:0][  CTX_W-1:0] ctx_cur_idx,
+    input  logic   [               1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+    input  logic   [     GIGA_BITS-1:0]              lookup_offset_s2,
+    output logic                                     giga_hit_s2,
+    output hit_t                                     giga_hit_data_s2,
 
     // Fill and context eviction. The fill's stage and page come in as the
     // lookup key in its slot cycle.
@@ -41,14 +41,14 @@ module cpt_giga_array
 
     // Invalidation
     input  logic [GIGA_ENTRIES-1:0] inv_giga_pick,
-    input  logic               inv_clear_all,
+    input  logic                    inv_clear_all,
     /* verilator lint_off UNUSEDSIGNAL */
     // ASID and VMID arrive as context masks
-    input  cmd_t               inv_cmd,
+    input  cmd_t                    inv_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [NUM_CTX-1:0] inv_ctx_match,
-    input  logic [NUM_CTX-1:0] inv_ctx_vm_match,
-    output logic               giga_split_left
+    input  logic [     NUM_CTX-1:0] inv_ctx_match,
+    input  logic [     NUM_CTX-1:0] inv_ctx_vm_match,
+    output logic                    giga_split_left
 );
 
   localparam int unsigned PAYLOAD_W = $bits(giga_entry_t) - 1;
@@ -64,14 +64,14 @@ module cpt_giga_array
     pte_perm_t                  perm_g;
   } giga_hit_t;
 
-  logic                           key_virt;
-  logic        [       CTX_W-1:0] key_ctx;
-  logic                           key_ctx_valid;
-  logic                           key_global;
-  logic        [GIGA_ENTRIES-1:0] lookup_match;
-  logic        [GIGA_ENTRIES-1:0] lookup_select;
-  giga_hit_t                      lookup_hit_data;
-  giga_hit_t                      hit_data_s2_q;
+  logic                         key_virt;
+  logic      [       CTX_W-1:0] key_ctx;
+  logic                         key_ctx_valid;
+  logic                         key_global;
+  logic      [GIGA_ENTRIES-1:0] lookup_match;
+  logic      [GIGA_ENTRIES-1:0] lookup_select;
+  giga_hit_t                    lookup_hit_data;
+  giga_hit_t                    hit_data_s2_q;
 
   // In a fill slot the same compare finds the fill's duplicates, with the
   // fill's own context index and its global bit.

@@ -148,7 +148,7 @@ module cpt_walk_step
 
   // Next position. The position is written only with a read to issue, so the
   // PTE checks gate the issue alone and stay off the position multiplexers.
-  assign pte_good = !pte_err && !malformed;
+  assign pte_good  = !pte_err && !malformed;
 
   always_comb begin
     step_issue = 1'b0;
@@ -332,7 +332,7 @@ module cpt_walk_step
   // L-1. A G-stage entry holds a pointer, or a leaf that served a VS table read.
   always_comb begin
     step_s1_cache_fill = 1'b0;
-    step_g_cache_fill = 1'b0;
+    step_g_cache_fill  = 1'b0;
     if (!step_start && pte_good) begin
       if (walk_g_active) begin
         if (!leaf) begin

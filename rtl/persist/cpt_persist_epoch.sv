@@ -22,14 +22,14 @@ module cpt_persist_epoch
     output logic [PEPOCH_W-1:0] epoch_ingress_current,
 
     // Downstream B and watchdog expiry
-    input logic                 egress_epoch_b_valid,
-    input logic [PAXI_ID_W-1:0] egress_epoch_b_id,
-    input logic [ PEPOCH_W-1:0] egress_epoch_b_epoch,
-    input logic                 egress_epoch_b_persistent,
-    input resp_e                egress_epoch_b_resp,
-    input logic                 egress_epoch_expiry_valid,
-    input logic [PAXI_ID_W-1:0] egress_epoch_expiry_id,
-    input logic [ PEPOCH_W-1:0] egress_epoch_expiry_epoch,
+    input logic                  egress_epoch_b_valid,
+    input logic  [PAXI_ID_W-1:0] egress_epoch_b_id,
+    input logic  [ PEPOCH_W-1:0] egress_epoch_b_epoch,
+    input logic                  egress_epoch_b_persistent,
+    input resp_e                 egress_epoch_b_resp,
+    input logic                  egress_epoch_expiry_valid,
+    input logic  [PAXI_ID_W-1:0] egress_epoch_expiry_id,
+    input logic  [ PEPOCH_W-1:0] egress_epoch_expiry_epoch,
 
     // Slot table
     output logic [   PEPOCH_W-1:0] epoch_slots_drained,
@@ -45,24 +45,24 @@ module cpt_persist_epoch
     output barrier_resp_t barrier_resp,
 
     // Register block
-    input  logic                regs_epoch_resume,
-    input  logic                regs_epoch_drain,
-    output logic                epoch_regs_hold,
-    output logic [PEPOCH_W-1:0] epoch_regs_current_epoch,
-    output logic [PEPOCH_W-1:0] epoch_regs_drained_epoch,
-    output logic [ QUEUE_W-1:0] epoch_regs_open_barriers,
-    output logic                epoch_regs_drain_done,
-    output logic                epoch_regs_drain_error,
-    output logic                epoch_regs_log_valid,
-    output error_log_t          epoch_regs_log,
-    output logic [         1:0] epoch_regs_barriers
+    input  logic                      regs_epoch_resume,
+    input  logic                      regs_epoch_drain,
+    output logic                      epoch_regs_hold,
+    output logic       [PEPOCH_W-1:0] epoch_regs_current_epoch,
+    output logic       [PEPOCH_W-1:0] epoch_regs_drained_epoch,
+    output logic       [ QUEUE_W-1:0] epoch_regs_open_barriers,
+    output logic                      epoch_regs_drain_done,
+    output logic                      epoch_regs_drain_error,
+    output logic                      epoch_regs_log_valid,
+    output error_log_t                epoch_regs_log,
+    output logic       [         1:0] epoch_regs_barriers
 );
 
-  logic [PEPOCH_W-1:0] current_q;
-  logic [PEPOCH_W-1:0] drained_q;
-  logic [PEPOCH_W-1:0] failed_q;
-  logic                hold_q;
-  logic                active_q;
+  logic [   PEPOCH_W-1:0] current_q;
+  logic [   PEPOCH_W-1:0] drained_q;
+  logic [   PEPOCH_W-1:0] failed_q;
+  logic                   hold_q;
+  logic                   active_q;
 
   logic [NUM_PEPOCHS-1:0] discard_epoch;
 
@@ -130,12 +130,12 @@ module cpt_persist_epoch
   logic [NUM_PEPOCHS-1:0] error_set;
   logic [NUM_PEPOCHS-1:0] error_q;
   logic [NUM_PEPOCHS-1:0] error_clear;
-  logic [  COUNT_W-1:0]   count_q[NUM_PEPOCHS];
+  logic [    COUNT_W-1:0] count_q          [NUM_PEPOCHS];
   logic                   b_persist;
   logic                   b_failed;
   logic                   accept_q;
   logic                   accept_hold_q;
-  logic [ PEPOCH_W-1:0]   accept_epoch_q;
+  logic [   PEPOCH_W-1:0] accept_epoch_q;
   logic [NUM_PEPOCHS-1:0] accept_pending;
 
   // Accepted writes
@@ -301,12 +301,21 @@ module cpt_persist_epoch
   // Both values of the next E are tried, and the barrier handshake, which
   // comes late in the cycle, only selects.
   assign current_next = current_q + 1'b1;
-  assign after_failed = epoch_close ? epochs_after(failed_q, current_next) :
-      epochs_after(failed_q, current_q);
-  assign after_b = epoch_close ? epochs_after(egress_epoch_b_epoch, current_next) :
-      epochs_after(egress_epoch_b_epoch, current_q);
-  assign after_expiry = epoch_close ? epochs_after(egress_epoch_expiry_epoch, current_next) :
-      epochs_after(egress_epoch_expiry_epoch, current_q);
+  assign after_failed = epoch_close ? epochs_after(
+      failed_q, current_next
+  ) : epochs_after(
+      failed_q, current_q
+  );
+  assign after_b = epoch_close ? epochs_after(
+      egress_epoch_b_epoch, current_next
+  ) : epochs_after(
+      egress_epoch_b_epoch, current_q
+  );
+  assign after_expiry = epoch_close ? epochs_after(
+      egress_epoch_expiry_epoch, current_next
+  ) : epochs_after(
+      egress_epoch_expiry_epoch, current_q
+  );
 
   always_comb begin
     if (!hold_d) begin
@@ -370,20 +379,20 @@ module cpt_persist_epoch
   // An entry is open from its handshake until D has moved past its epoch (or
   // hold has ended its wait) and its answer has left. ORDER answers are owed
   // from the handshake, DURABLE answers from the release.
-  logic [PORT_ENTRIES-1:0] entry_open_q;
-  logic [PORT_ENTRIES-1:0] entry_wait_q;
-  logic [PORT_ENTRIES-1:0] entry_durable_q;
-  logic [PORT_ENTRIES-1:0] entry_answer_q;
-  logic [PORT_ENTRIES-1:0] entry_error_q;
-  logic [    PEPOCH_W-1:0] entry_epoch_q[PORT_ENTRIES];
-  logic [BARRIER_TAG_W-1:0] entry_tag_q  [PORT_ENTRIES];
-  logic [PORT_ENTRIES-1:0] entry_alloc;
-  logic [PORT_ENTRIES-1:0] entry_kill;
-  logic [PORT_ENTRIES-1:0] entry_passed;
-  logic [PORT_ENTRIES-1:0] entry_sent;
+  logic [ PORT_ENTRIES-1:0] entry_open_q;
+  logic [ PORT_ENTRIES-1:0] entry_wait_q;
+  logic [ PORT_ENTRIES-1:0] entry_durable_q;
+  logic [ PORT_ENTRIES-1:0] entry_answer_q;
+  logic [ PORT_ENTRIES-1:0] entry_error_q;
+  logic [     PEPOCH_W-1:0] entry_epoch_q    [PORT_ENTRIES];
+  logic [BARRIER_TAG_W-1:0] entry_tag_q      [PORT_ENTRIES];
+  logic [ PORT_ENTRIES-1:0] entry_alloc;
+  logic [ PORT_ENTRIES-1:0] entry_kill;
+  logic [ PORT_ENTRIES-1:0] entry_passed;
+  logic [ PORT_ENTRIES-1:0] entry_sent;
 
   // Lowest free entry
-  logic [PORT_ENTRIES-1:0] entry_first_free;
+  logic [ PORT_ENTRIES-1:0] entry_first_free;
 
   always_comb begin
     logic found;
@@ -401,30 +410,29 @@ module cpt_persist_epoch
   // the failure on, since no entry is taken in hold.
   always_comb begin
     for (int k = 0; k < PORT_ENTRIES; k++) begin
-      entry_passed[k]  = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
+      entry_passed[k] = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
       entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
           (hold_q && (entry_epoch_q[k] == failed_q)) ||
           fail_any);
-      entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] &&
-          entry_durable_q[k];
+      entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] && entry_durable_q[k];
     end
   end
 
   // Response register
   // Owed answers go first, the hold answer before the entries, then a new
   // barrier, which is answered in the next cycle when nothing waits.
-  logic                    resp_valid_q;
-  barrier_resp_t           resp_q;
-  logic                    resp_load;
-  logic                    resp_from_imm;
-  logic [PORT_ENTRIES-1:0] resp_from_entry;
-  logic                    resp_from_new;
-  logic                    resp_any;
-  barrier_resp_t           resp_d;
-  logic [BARRIER_TAG_W-1:0] imm_tag_q;
-  logic                    imm_error_q;
-  logic                    new_answer;
-  logic                    new_error;
+  logic                              resp_valid_q;
+  barrier_resp_t                     resp_q;
+  logic                              resp_load;
+  logic                              resp_from_imm;
+  logic          [ PORT_ENTRIES-1:0] resp_from_entry;
+  logic                              resp_from_new;
+  logic                              resp_any;
+  barrier_resp_t                     resp_d;
+  logic          [BARRIER_TAG_W-1:0] imm_tag_q;
+  logic                              imm_error_q;
+  logic                              new_answer;
+  logic                              new_error;
 
   assign resp_load  = !resp_valid_q || barrier_resp_ready;
   assign new_answer = port_hold || (port_close && (barrier.kind == BARRIER_ORDER));
@@ -531,7 +539,7 @@ module cpt_persist_epoch
   logic [PEPOCH_W-1:0] drain_epoch_q;
   logic                drain_passed;
 
-  assign drain_passed  = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
+  assign drain_passed = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
   assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
       (hold_q && (drain_epoch_q == failed_q)) ||
       fail_any);
@@ -578,7 +586,11 @@ module cpt_persist_epoch
             cause: (egress_epoch_b_resp == RESP_DECERR) ? CAUSE_DECERR : CAUSE_SLVERR
         };
       end else if (egress_epoch_expiry_valid) begin
-        log_q <= '{id: egress_epoch_expiry_id, epoch: egress_epoch_expiry_epoch, cause: CAUSE_TIMEOUT};
+        log_q <= '{
+            id: egress_epoch_expiry_id,
+            epoch: egress_epoch_expiry_epoch,
+            cause: CAUSE_TIMEOUT
+        };
       end
     end
   end

@@ -51,7 +51,7 @@ module cpt_persist_epoch_checker
   // Owed persistent writes, counted here from the unit's inputs
   // Writes taken in hold are never owed, an epoch that hold discards owes
   // nothing, and an expiry ends a write's debt.
-  logic [COUNT_W-1:0] owed_q[NUM_PEPOCHS];
+  logic [COUNT_W-1:0] owed_q         [NUM_PEPOCHS];
   logic               owed_in_range;
   logic               owed_underflow;
 
@@ -99,12 +99,14 @@ module cpt_persist_epoch_checker
   assert property (@(posedge clk) disable iff (!rst_n) owed_in_range);
 
   a_live_epochs :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (current - drained) <= PEPOCH_W'(LIVE_SPAN));
+  assert property (@(posedge clk) disable iff (!rst_n) (current - drained) <= PEPOCH_W'(LIVE_SPAN));
 
   a_epochs_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((drained - $past(drained)) <= PEPOCH_W'(1)) && ((current - $past(current)) <= PEPOCH_W'(1)));
+  assert property (@(posedge clk) disable iff (!rst_n) ((drained - $past(
+      drained
+  )) <= PEPOCH_W'(1)) && ((current - $past(
+      current
+  )) <= PEPOCH_W'(1)));
 
   // Only epoch D issues and D cannot pass an owed write, so every persistent B
   // and expiry is of epoch D. The hold logic relies on it.
@@ -123,11 +125,15 @@ module cpt_persist_epoch_checker
   // Barrier handshakes
   a_barrier_hold_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_valid && !barrier_ready |=> barrier_valid && $stable(barrier));
+      barrier_valid && !barrier_ready |=> barrier_valid && $stable(
+      barrier
+  ));
 
   a_resp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_resp_valid && !barrier_resp_ready |=> barrier_resp_valid && $stable(barrier_resp));
+      barrier_resp_valid && !barrier_resp_ready |=> barrier_resp_valid && $stable(
+      barrier_resp
+  ));
 
   a_ready_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,16 +156,14 @@ module cpt_persist_epoch_checker
   end
 
   a_answer_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      answer |-> (answers_owed_q != '0) || accept);
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> (answers_owed_q != '0) || accept);
 
   a_answers_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
       answers_owed_q <= ANSWER_W'(PORT_ENTRIES + 2));
 
   a_resp_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      barrier_resp_valid |-> answers_owed_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) barrier_resp_valid |-> answers_owed_q != '0);
 
   // One drain at a time, one completion each
   logic drain_open_q;
@@ -191,7 +195,9 @@ module cpt_persist_epoch_checker
 
   // E and D leave reset at zero
   a_reset_epochs :
-  assert property (@(posedge clk) first_edge_seen && $rose(rst_n) |-> (current == '0) && (drained == '0));
+  assert property (@(posedge clk) first_edge_seen && $rose(
+      rst_n
+  ) |-> (current == '0) && (drained == '0));
 
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -33,7 +33,7 @@ Units
      - Job
      - Status
    * - Lookup front end
-     - ``cpt_lookup``, ``cpt_context_table``
+     - ``cpt_lookup``, ``cpt_lookup_slots``, ``cpt_context_table``
      - Arbitrates the two L1 ports, runs the three-stage lookup pipeline,
        owns the eight request slots, the two response outputs, the context
        snapshot and the eight-entry context table
@@ -123,6 +123,16 @@ A hit whose stage-1 check fails is answered at once with a page fault. A hit
 whose only failure is the G-stage check goes to the walker as a miss, because
 a guest-page fault must report the GPA and the TLB does not store it. Every
 other miss waits in its slot and is offered to the walker, oldest first.
+
+The front end is two modules. ``cpt_lookup`` holds the arbitration, the
+context snapshot and the three pipeline stages, and it builds what stage 2
+writes into a slot. Its ``cpt_lookup_slots`` holds the slot table: the slot
+states and their age order, the payloads, the registered walk answer and the
+checks of each attached slot, the walker hand-off and the two response
+registers. The slot table tells the arbitration which slots are free and which
+ports are blocked by a waiting response. The lookup checker is bound to
+``cpt_lookup`` and reads the slot table's state through its instance
+(``u_slots``).
 
 A slot stores its tag and port from acceptance on. The rest of the request
 (regime, page, the bits above the VPN and the permission-check fields) goes
@@ -230,6 +240,31 @@ end loads no snapshot while a shootdown holds it, and a bump comes at least
 three cycles after the hold starts, so a bump never falls in a recompute
 cycle.
 
+The recompute writes its result straight into the masks and the current
+indices, and allocation (the match, the victim and the index given to a fill)
+reads only those registers. This keeps the recompute flag and the comparators
+off the index that the 1 GiB array compares in a fill slot, which was a
+critical path. The cost is that a current context missing from the table is
+allocated one cycle later, in the cycle after the recompute. We checked what
+that cycle can see:
+
+- A request accepted in the recompute cycle reaches stage 1 in the next one,
+  when the current index of a missing context is still not valid. It cannot
+  hit an entry of its own context, which it also could not with a freshly
+  allocated index, because eviction clears every entry of the victim's index.
+  Global and G-stage entries match it through the VMID mask as usual, which
+  may include those of the victim until the eviction at the end of that cycle.
+  A global entry holds the same translation in every context of its V and
+  VMID, so such a hit is correct.
+- No fill arrives in the recompute cycle, because the snapshot loads only
+  while the walker has no walk and an empty fill queue, and the checker
+  asserts it. The first walk starts several cycles later, when both indices
+  are valid again. A walk that found its index not valid would only skip the
+  walk caches.
+- A shootdown accepted in the load cycle bumps two cycles after the recompute
+  at the earliest, after the table's own allocation, so the shared
+  comparators are never needed twice in one cycle.
+
 Evicting a valid entry invalidates every flop entry with that index in the
 same cycle, except one being filled with it. Walks
 carry full ASID and VMID and resolve the index only when they fill, so an
@@ -246,6 +281,13 @@ first because it cannot wait, otherwise the start of a walk. Each walk holds
 its page, regime, the mask of front-end slots attached to it, its start epoch,
 its restart mark, the level and table address, an attempt count, and the
 two-dimensional state that nested walks will use.
+
+The start to serve next (the lowest walk waiting to start or to replay a
+G-stage leaf) is chosen one cycle ahead and registered. The walk of the
+current event can only join the waiting walks by restarting, and whether it
+restarts is known only after the PTE check. The choice is therefore made
+twice, with and without that walk, from the states that the other handshakes
+give, and the restart selects one of the two at the end.
 
 A waiting miss whose page and regime equal those of a running walk joins it
 instead of starting another, unless that walk has already answered. Because all
@@ -652,7 +694,7 @@ and the README lists each measured figure with its make target.
      - 38,000
      - Clock gates on the enabled banks, context indices in the flop arrays,
        valid bits in row groups, per-level walk-cache tags. ``make synth``
-       gives 37,031
+       gives 36,995
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -683,16 +725,17 @@ which the stock ASAP7 flow marks as don't-use.
 Cells by unit
 ~~~~~~~~~~~~~
 
-The flat ``make synth`` run is the figure of record: 37,031 cells. The table
+The flat ``make synth`` run is the figure of record: 36,995 cells. The table
 splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
-below kept, which gives 38,034 cells in all, because synthesis cannot optimize
+below kept, which gives 38,174 cells in all, because synthesis cannot optimize
 across the kept borders. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
 is the current design at the high effort that ``make synth`` now uses. In that
 run ``cpt_range_walker`` holds its two submodules, because keeping them apart
 adds about 200 cells at the new borders, and ``cpt_walk_probe`` counts with the
-page walker.
+page walker. The lookup front end was measured before its slot table became a
+module of its own, and ``cpt_lookup_slots`` counts with it.
 
 .. list-table::
    :header-rows: 1
@@ -705,64 +748,64 @@ page walker.
    * - Range TLB (``cpt_range_tlb``, ``cpt_plru_tree``)
      - 9,600
      - 10,712
-     - 9,419
+     - 9,582
    * - Range walker (``cpt_range_walker`` with its ``cpt_range_node_decode``
        and ``cpt_range_grange``)
      - 2,100
      - 2,544
-     - 2,294
+     - 2,290
    * - Shootdown engine (``cpt_shootdown``)
      - 800
      - 766
-     - 684
+     - 689
    * - Page TLB (``cpt_page_tlb`` and its two ``cpt_page_tlb_valid``)
      - 3,900
      - 6,814
-     - 2,927
+     - 2,925
    * - Page TLB invalidation (``cpt_page_tlb_inv`` with its match units)
      - 1,200
      - 1,329
-     - 1,089
+     - 1,073
    * - 1 GiB array (``cpt_giga_array``)
      - 1,900
      - 2,657
-     - 1,534
+     - 1,535
    * - Stage-1 walk cache (``cpt_walk_cache``)
      - 2,700
      - 3,990
-     - 2,603
+     - 2,619
    * - G-stage walk cache (``cpt_walk_cache``)
      - 2,700
      - 4,221
-     - 2,822
+     - 2,810
    * - Page walker (``cpt_page_walker`` with ``cpt_walk_probe``)
      - 3,500
      - 3,924
-     - 3,615
+     - 3,617
    * - Walk step (``cpt_walk_step``)
      - 800
      - 821
-     - 690
+     - 682
    * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
      - 700
      - 736
-     - 714
-   * - Lookup front end (``cpt_lookup``)
+     - 711
+   * - Lookup front end (``cpt_lookup`` with its ``cpt_lookup_slots``)
      - 4,200
      - 5,312
-     - 4,698
+     - 4,715
    * - Context table (``cpt_context_table``)
      - 1,500
      - 2,168
-     - 1,247
+     - 1,222
    * - Ring node (``cpt_ring_node``, ``cpt_ring_rx``)
      - 2,900
      - 3,069
-     - 2,713
+     - 2,711
    * - Register block (``cpt_regs``)
      - 1,000
      - 1,070
-     - 950
+     - 964
 
 The G-stage walk cache, the page walker, the lookup, the range walker and the
 AXI master with the fill queue are still over their budgets, and

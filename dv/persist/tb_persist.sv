@@ -1493,6 +1493,7 @@ module tb_persist;
       "model_persist_b_stage_current_epoch": test_b_stage_current_epoch();
       "first_durable_answers": test_first_durable_answers();
       "hold_entry_with_barrier": test_hold_entry_with_barrier();
+      "expiry_meets_failing_b": test_expiry_meets_failing_b();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -3,9 +3,9 @@
 // Each slot holds one accepted write from its AW handshake until its last beat
 // has left downstream or its local answer has been taken. An age matrix orders
 // the slots, and each slot keeps the older slot of its ID that it waits for
-// (writes of one ID issue in order). Every cycle we pick the oldest eligible slot
-// from registered state and register it, and the pick stays until the egress
-// takes it.
+// (writes of one ID issue in order). Every cycle we find the oldest eligible slot
+// from registered state, and it replaces the registered pick when the egress
+// takes the pick or when it is the older one.
 
 module cpt_persist_slots
   import cpt_persist_pkg::*;
@@ -17,12 +17,12 @@ module cpt_persist_slots
     input logic rst_n,
 
     // Allocation and fill from the ingress
-    input  logic                     ingress_slots_alloc_valid,
-    input  logic         [SLOT_W-1:0] ingress_slots_alloc_slot,
-    input  pslot_write_t              ingress_slots_alloc_write,
-    input  logic                     ingress_slots_filled_valid,
-    input  logic         [SLOT_W-1:0] ingress_slots_filled_slot,
-    output logic      [NUM_SLOTS-1:0] slots_ingress_free,
+    input  logic                         ingress_slots_alloc_valid,
+    input  logic         [   SLOT_W-1:0] ingress_slots_alloc_slot,
+    input  pslot_write_t                 ingress_slots_alloc_write,
+    input  logic                         ingress_slots_filled_valid,
+    input  logic         [   SLOT_W-1:0] ingress_slots_filled_slot,
+    output logic         [NUM_SLOTS-1:0] slots_ingress_free,
 
     // Pick, issue and release with the egress
     output logic                      slots_egress_pick_valid,
@@ -62,11 +62,11 @@ module cpt_persist_slots
     end
   end
 
-  logic [NUM_SLOTS-1:0] slot_local;
+  logic        [NUM_SLOTS-1:0] slot_local;
 
   // Slot state
-  slot_state_e                 state_q    [NUM_SLOTS];
-  slot_state_e                 state_d    [NUM_SLOTS];
+  slot_state_e                 state_q      [NUM_SLOTS];
+  slot_state_e                 state_d      [NUM_SLOTS];
   logic        [NUM_SLOTS-1:0] state_en;
   logic        [NUM_SLOTS-1:0] slot_valid;
   logic        [NUM_SLOTS-1:0] slot_pending;
@@ -312,23 +312,30 @@ module cpt_persist_slots
 
   // Eligibility
   // The registered pick is left out, whether it is taken this cycle or held.
+  // A slot that waits only on the registered pick counts as eligible, because
+  // its wait ends on the edge that takes the pick, which is also the only edge
+  // that can load it (it is younger than the pick, so it never replaces it).
   // Epoch D is discarded only once hold has let D pass F.
-  logic                 drained_discard;
+  logic drained_discard;
 
   assign drained_discard = epoch_slots_discard[epoch_slots_drained];
 
   logic                 pick_valid_q;
   logic [   SLOT_W-1:0] pick_slot_q;
   logic [NUM_SLOTS-1:0] eligible;
+  logic [NUM_SLOTS-1:0] waits_on_pick;
+  logic [NUM_SLOTS-1:0] older_eligible;
   logic [NUM_SLOTS-1:0] pick_onehot;
+  logic                 pick_older_found;
   logic                 pick_load;
   logic                 pick_any;
   logic [   SLOT_W-1:0] pick_slot;
 
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
+      waits_on_pick[i] = pick_valid_q && (id_wait_slot_q[i] == pick_slot_q);
       eligible[i] = slot_ready[i] && !(pick_valid_q && (pick_slot_q == SLOT_W'(i))) &&
-          !id_wait_q[i] && (slot_local[i] || !write_q[i].persistent ||
+          (!id_wait_q[i] || waits_on_pick[i]) && (slot_local[i] || !write_q[i].persistent ||
           ((write_q[i].epoch == epoch_slots_drained) && !drained_discard));
     end
   end
@@ -339,7 +346,8 @@ module cpt_persist_slots
   always_comb begin
     pick_slot = '0;
     for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      pick_onehot[i] = eligible[i] && !(|(eligible & older[i]));
+      older_eligible[i] = |(eligible & older[i]);
+      pick_onehot[i] = eligible[i] && !older_eligible[i];
       if (pick_onehot[i]) begin
         pick_slot = SLOT_W'(i);
       end
@@ -347,7 +355,12 @@ module cpt_persist_slots
     pick_any = |pick_onehot;
   end
 
-  assign pick_load = !pick_valid_q || egress_slots_issued_valid;
+  // Replacement by an older slot
+  // A slot that became eligible while the egress could not take the pick goes
+  // ahead of it. The search has already found, for every slot, whether an
+  // eligible slot is older, so we read that bit for the registered pick.
+  assign pick_older_found = pick_valid_q && older_eligible[pick_slot_q];
+  assign pick_load = !pick_valid_q || egress_slots_issued_valid || pick_older_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -13,25 +13,25 @@ module cpt_persist_slots_checker
     input logic clk,
     input logic rst_n,
 
-    input logic                      ingress_slots_alloc_valid,
-    input logic         [SLOT_W-1:0] ingress_slots_alloc_slot,
-    input logic      [PAXI_ID_W-1:0] alloc_id,
-    input logic     [PAXI_LEN_W-1:0] alloc_len,
-    input burst_e                    alloc_burst,
-    input logic                      alloc_malformed,
-    input logic                      ingress_slots_filled_valid,
-    input logic         [SLOT_W-1:0] ingress_slots_filled_slot,
-    input logic      [NUM_SLOTS-1:0] slots_ingress_free,
+    input logic                    ingress_slots_alloc_valid,
+    input logic   [    SLOT_W-1:0] ingress_slots_alloc_slot,
+    input logic   [ PAXI_ID_W-1:0] alloc_id,
+    input logic   [PAXI_LEN_W-1:0] alloc_len,
+    input burst_e                  alloc_burst,
+    input logic                    alloc_malformed,
+    input logic                    ingress_slots_filled_valid,
+    input logic   [    SLOT_W-1:0] ingress_slots_filled_slot,
+    input logic   [ NUM_SLOTS-1:0] slots_ingress_free,
 
-    input logic                      slots_egress_pick_valid,
-    input logic         [SLOT_W-1:0] slots_egress_pick_slot,
-    input logic       [PEPOCH_W-1:0] pick_epoch,
-    input logic                      pick_persistent,
-    input logic                      slots_egress_pick_local,
-    input logic                      egress_slots_issued_valid,
-    input logic         [SLOT_W-1:0] egress_slots_issued_slot,
-    input logic                      egress_slots_freed_valid,
-    input logic         [SLOT_W-1:0] egress_slots_freed_slot,
+    input logic                slots_egress_pick_valid,
+    input logic [  SLOT_W-1:0] slots_egress_pick_slot,
+    input logic [PEPOCH_W-1:0] pick_epoch,
+    input logic                pick_persistent,
+    input logic                slots_egress_pick_local,
+    input logic                egress_slots_issued_valid,
+    input logic [  SLOT_W-1:0] egress_slots_issued_slot,
+    input logic                egress_slots_freed_valid,
+    input logic [  SLOT_W-1:0] egress_slots_freed_slot,
 
     input logic [   PEPOCH_W-1:0] epoch_slots_drained,
     input logic [NUM_PEPOCHS-1:0] epoch_slots_discard,
@@ -40,7 +40,7 @@ module cpt_persist_slots_checker
     input logic [NUM_SLOTS-1:0] slot_ready,
     input logic [NUM_SLOTS-1:0] eligible,
     input logic [NUM_SLOTS-1:0] pick_onehot,
-    input logic [NUM_SLOTS-1:0] older      [NUM_SLOTS],
+    input logic [NUM_SLOTS-1:0] older         [NUM_SLOTS],
     input logic [NUM_SLOTS-1:0] id_wait_q,
     input logic [   SLOT_W-1:0] id_wait_slot_q[NUM_SLOTS]
 );
@@ -49,8 +49,7 @@ module cpt_persist_slots_checker
 
   logic pick_persist;
 
-  assign pick_persist = slots_egress_pick_valid && !slots_egress_pick_local &&
-      pick_persistent;
+  assign pick_persist = slots_egress_pick_valid && !slots_egress_pick_local && pick_persistent;
 
   // Persist order
   // A persistent write is picked only in epoch D, which is the oldest epoch
@@ -62,8 +61,9 @@ module cpt_persist_slots_checker
 
   // The age order is total, so exactly one eligible slot is the oldest
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(pick_onehot) && ((eligible == '0) || (pick_onehot != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick_onehot
+  ) && ((eligible == '0) || (pick_onehot != '0)));
 
   // The record keeps two bits of AWLEN and one of AWBURST
   a_alloc_short_record :
@@ -90,10 +90,51 @@ module cpt_persist_slots_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       slots_egress_pick_valid |-> slot_ready[slots_egress_pick_slot]);
 
-  a_pick_stable :
+  // Oldest first at the pick
+  // A pick that is not taken stays, or is replaced by a slot that was older
+  // than it, and it must be replaced when an eligible slot is older. A taken
+  // pick has no older slot that was eligible in the cycle before as well.
+  logic [NUM_SLOTS-1:0] pick_row;
+  logic                 held_q;
+  logic [   SLOT_W-1:0] held_slot_q;
+  logic                 held_local_q;
+  logic [NUM_SLOTS-1:0] held_row_q;
+  logic                 held_older_q;
+  logic [NUM_SLOTS-1:0] eligible_q;
+
+  assign pick_row = older[slots_egress_pick_slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q       <= 1'b0;
+      held_slot_q  <= '0;
+      held_local_q <= 1'b0;
+      held_row_q   <= '0;
+      held_older_q <= 1'b0;
+      eligible_q   <= '0;
+    end else begin
+      held_q       <= slots_egress_pick_valid && !egress_slots_issued_valid;
+      held_slot_q  <= slots_egress_pick_slot;
+      held_local_q <= slots_egress_pick_local;
+      held_row_q   <= pick_row;
+      held_older_q <= |(eligible & pick_row);
+      eligible_q   <= eligible;
+    end
+  end
+
+  a_pick_kept_or_older :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slots_egress_pick_valid && !egress_slots_issued_valid |=> slots_egress_pick_valid &&
-      $stable(slots_egress_pick_slot) && $stable(slots_egress_pick_local));
+      held_q |-> slots_egress_pick_valid &&
+      (((slots_egress_pick_slot == held_slot_q) && (slots_egress_pick_local == held_local_q)) ||
+      held_row_q[slots_egress_pick_slot]));
+
+  a_pick_replaced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q && held_older_q |-> held_row_q[slots_egress_pick_slot]);
+
+  a_issue_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_slots_issued_valid |-> (eligible & eligible_q & pick_row) == '0);
 
   a_freed_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,8 +142,8 @@ module cpt_persist_slots_checker
       !slot_pending[egress_slots_freed_slot]);
 
   // Per-ID order, against allocation order kept here
-  logic [   SEQ_W-1:0] seq_q;
-  logic [   SEQ_W-1:0] slot_seq_q     [NUM_SLOTS];
+  logic [    SEQ_W-1:0] seq_q;
+  logic [    SEQ_W-1:0] slot_seq_q     [NUM_SLOTS];
   logic [PAXI_ID_W-1:0] slot_id_q      [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] waiting_q;
   logic                 issue_in_order;
@@ -176,6 +217,10 @@ module cpt_persist_slots_checker
   c_local_pick :
   cover property (@(posedge clk) disable iff (!rst_n)
       egress_slots_issued_valid && slots_egress_pick_local && pick_persistent);
+
+  c_pick_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      held_q && slots_egress_pick_valid && (slots_egress_pick_slot != held_slot_q));
 
   c_all_taken :
   cover property (@(posedge clk) disable iff (!rst_n) slots_ingress_free == '0);

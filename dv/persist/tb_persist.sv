@@ -149,6 +149,7 @@ module tb_persist;
   // Event log for the target measurements
   longint unsigned last_l2_w_cycle;
   longint unsigned first_mem_awvalid_cycle;
+  longint unsigned mem_aw_order[$];
   longint unsigned last_mem_b_cycle;
   longint unsigned last_resp_valid_cycle;
   longint unsigned last_barrier_cycle;
@@ -211,6 +212,7 @@ module tb_persist;
         responses++;
       end
       if (mem_awvalid && mem_awready) begin
+        mem_aw_order.push_back(mem_aw.addr);
         void'(cptp_model_mem_aw(int'(mem_aw.id), mem_aw.addr, int'(mem_aw.len),
                                 int'(mem_aw.size), int'(mem_aw.burst), int'(mem_aw.lock),
                                 int'(mem_aw.cache), int'(mem_aw.prot), int'(mem_aw.qos)));
@@ -1234,6 +1236,53 @@ module tb_persist;
     end
   endtask
 
+  // A malformed write is the pick while an older write waits for AWREADY,
+  // and its same-ID successor becomes eligible only on the edge that answers
+  // it. The successor is older than a write of another ID behind it, so it
+  // must reach the AW channel first (issue rule 4).
+  task automatic test_pick_behind_local();
+    for (int round = 0; round < 4; round++) begin
+      paxi_aw_t waiting;
+      paxi_aw_t local_write;
+      paxi_aw_t successor;
+      paxi_aw_t younger;
+      int successor_at = -1;
+      int younger_at = -1;
+      wait_idle();
+      aw_gap_percent = 0;
+      w_gap_percent = 0;
+      u_mem.aw_ready_percent = 0;
+      waiting = make_aw(FORM_LINE, 0);
+      waiting.id = 4'(1 + 2 * round);
+      local_write = make_aw(FORM_LINE, 0);
+      local_write.id = 5;
+      local_write.burst = BURST_FIXED;
+      successor = make_aw(FORM_LINE, 0);
+      successor.id = 5;
+      younger = make_aw(FORM_LINE, 0);
+      younger.id = 4'(2 * round);
+      push_write(waiting);
+      push_write(local_write);
+      push_write(successor);
+      push_write(younger);
+      wait (aw_queue.size() == 0 && w_queue.size() == 0);
+      repeat (20) @(negedge clk);
+      mem_aw_order.delete();
+      u_mem.aw_ready_percent = 100;
+      wait (mem_aw_order.size() >= 3);
+      foreach (mem_aw_order[i]) begin
+        if (mem_aw_order[i] == successor.addr && successor_at < 0) successor_at = i;
+        if (mem_aw_order[i] == younger.addr && younger_at < 0) younger_at = i;
+      end
+      if (successor_at < 0 || younger_at < 0 || younger_at < successor_at) begin
+        fail($sformatf("round %0d: the write of ID %0d (accepted after the same-ID malformed write) reached mem_aw at position %0d, after the younger write of ID %0d at %0d",
+                       round, successor.id, successor_at, younger.id, younger_at));
+      end
+    end
+    u_mem.aw_ready_percent = 80;
+    wait_idle();
+  endtask
+
   // Target measurements
 
   task automatic measure_issue();
@@ -1484,6 +1533,7 @@ module tb_persist;
       "first_cycle_after_reset": test_first_cycle_after_reset();
       "random_init": test_random_init();
       "targets": test_targets();
+      "pick_behind_local": test_pick_behind_local();
       "registers": test_registers();
       "model_persist_lost_write_after_resume": test_lost_write_after_resume();
       "model_persist_hold_entry_alias": test_hold_entry_alias();

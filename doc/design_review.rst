@@ -690,3 +690,112 @@ PR-5.
        closes E in the cycle of that B, D moves one cycle later by the
        count-zero rule.
      - ``model_persist_b_stage_current_epoch``, ``persist_pipeline``.
+
+Slot table record and pick
+--------------------------
+
+A plan to move the upper address bits of each write (AWADDR[55:8]) from the
+slot table's record into the spare bits of the data buffer, to save cells,
+was reviewed in the same way before its RTL, and that review found PS-1 to
+PS-6. The plan was withdrawn, because the buffer's one read port cannot give
+the address at the take while W beats stream, and the record stays in flops.
+A second plan for the slot table, reviewed the same way, lets an older
+eligible write replace a registered pick that the egress has not taken, which
+fixes a top-level failure of the oldest-first rule (``issue_order_full_trackers``:
+a write of ID 0 was issued ahead of an older write of ID 5 that became
+eligible while every tracker was busy). That review found PS-7 and PS-8. Rows
+whose fix is the withdrawal have no test, because that design was never
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PS-1
+     - Beat A waits on ``mem_w`` for ``mem_wready``. Write B is taken in a
+       cycle in which the W side leaves the read port idle, and B's address
+       read replaces the read data under A's beat, so B's data and strobes
+       are written at A's address.
+     - data corruption
+     - Plan withdrawn. As built, the W side reads the port in every cycle
+       before one with a beat on ``mem_w``, a stalled beat included, so an
+       address read could only have used a cycle with no beat after it. The
+       plan's text did not say so.
+     - No test (not built). The top checker's buffer rules hold on the
+       current design in every run of ``make test``.
+   * - PS-2
+     - A malformed write is taken, and so freed, in the cycle in which the
+       last beat of a forwarded write frees its slot. The text said that at
+       most one slot is freed per cycle.
+     - minor (text)
+     - The slot table takes the two frees on separate paths (the take and
+       the last beat), as the RTL already does. The architecture text now
+       says that two slots can be freed in one cycle.
+     - ``burst_forms`` and ``random`` (malformed writes between line
+       writes).
+   * - PS-3
+     - Line writes stream with B latency 125. The address of each write is
+       read with its beat 0, two cycles after its take, so a tracker is held
+       for L + 5 cycles and the rate falls to 0.985 beats per cycle.
+     - missed target
+     - Plan withdrawn. The AW register is loaded from the slot table at the
+       take, so a tracker is held for L + 3 cycles.
+     - ``targets`` (``rate`` lines of ``make targets-persist``).
+   * - PS-4
+     - Line writes with ``mem_awready`` one cycle after ``mem_awvalid``. The
+       next take waits for each AW handshake, and each AW waits for its own
+       beat 0, so the W side reads eight beats in nine cycles.
+     - missed target
+     - Plan withdrawn, as for PS-3.
+     - No test (not built).
+   * - PS-5
+     - A line write of another ID streams its beats when the last B of
+       epoch D arrives in cycle n. The held write of the next epoch is taken
+       in n+3, but its address is read with its beat 0 after the other
+       write's beats, and ``mem_awvalid`` rises in n+6.
+     - missed target
+     - Plan withdrawn. The plan asked to relax the n+4 figure to an idle W
+       channel, and the specification keeps it.
+     - ``targets`` (``next_epoch_awvalid``).
+   * - PS-6
+     - Four addresses wait at the start of a cycle in which no beat is
+       stored, and ``l2_awready`` is low, although the proposed text said
+       that no AW is then held back.
+     - minor (text)
+     - Plan withdrawn, so ``l2_awready`` stays low only while all 16 slots
+       are taken.
+     - No test (not built).
+   * - PS-7
+     - Writes X (ID 1), P (ID 5, malformed), O (ID 5) and Y (ID 0) are
+       accepted in that order. X waits in the AW register for
+       ``mem_awready`` while P is the pick, O waits on P and the candidate is
+       Y. When the AW register empties, P is taken as a local answer and the
+       pick loads Y, because O's wait bit only clears on that edge. In the
+       next cycle Y is taken, although O is older and may be issued.
+     - order violation
+     - A slot whose same-ID wait names the registered pick counts as eligible
+       for the candidate. It is younger than the pick, so it never replaces
+       it, and it can only be loaded on the edge that takes the pick, which
+       also clears its wait.
+     - ``pick_behind_local`` (this case, four rounds, fails on the previous
+       design), and the slot checker's ``a_issue_oldest`` in every run.
+   * - PS-8
+     - Every tracker is busy and the B that drains epoch D frees the first
+       one in n+1. In n+2 D has moved and a held write O of the next epoch is
+       eligible, but the registered pick is a younger write Y, which the
+       egress takes in that cycle. O is taken in n+4 at the earliest and its
+       ``mem_awvalid`` rises after n+4.
+     - order violation, missed target
+     - None. The pick is made from the state of the cycle before, so a write
+       that becomes eligible on the edge of a take can be passed once, as
+       before this change. Withholding the pick when an older slot has just
+       become eligible would put the age search on the egress's take path.
+       The n+4 figure is missed only while no tracker is free before the
+       draining B frees its own.
+     - No test. The slot checker's ``a_issue_oldest`` allows exactly this
+       one-cycle case.

@@ -134,14 +134,24 @@ Slot table
 Each of the 16 slots is free, filling, ready or issued. The ingress takes a
 free slot at the AW handshake (filling), marks it ready at its last beat, the
 egress takes it as the pick (issued), and the last downstream beat frees it. A
-slot answered locally is freed in the cycle the egress takes it, so the egress
-frees at most one slot per cycle. The write record (AW fields, epoch,
-persistent, malformed) sits in a clock-gated bank per slot, written only at
-allocation. It keeps two bits of AWLEN and one of AWBURST (WRAP or INCR),
+slot answered locally is freed in the cycle the egress takes it. The take and
+the last beat come on separate inputs, so two slots can be freed in one cycle.
+The write record (AW fields, epoch, persistent, malformed) sits in a
+clock-gated bank per slot, written only at allocation. It keeps two bits of AWLEN and one of AWBURST (WRAP or INCR),
 because a write that is not malformed has AWLEN 0 to 3 and one of those two
 bursts, and the AW of a malformed write never leaves. The full
 ``pslot_write_t`` is rebuilt at the bank's output. A discard bit beside it
 marks a persistent write that hold has turned into a local answer.
+
+Most of the record (the AW fields, 74 of its 84 bits) is read only when its
+write is taken, and the banks with their select are about half of the slot
+table. We still keep them in flops. The data buffer has 48 spare bits in
+every word, enough for the upper address, but its one read port is busy in
+every cycle while W beats stream. The address of a taken write could then
+only be read along with its own first beat, two or more cycles after the
+take. A tracker would be held for more than L + 3 cycles, the next take would
+wait for each AW handshake, and the n+4 figure would be missed whenever beats
+are being sent.
 
 Two structures order the slots, both written when a slot is allocated:
 
@@ -172,13 +182,28 @@ the registered pick, and it passes the epoch rule:
    * - Persistent
      - its epoch equals D, and D is not an epoch that hold discards
 
-The pick is the eligible slot whose age row has no eligible bit. It is
+The candidate is the eligible slot whose age row has no eligible bit. It is
 computed from flops only (slot state, age order, wait bits, D and the discard
-mask from the epoch unit) and registered, and the registered pick stays until
-the egress takes it. The pick leaves out the slot it already names, so a pick
-taken in cycle t is never offered again in t+1, although its issued state only
-shows from t+1. The index and the local flag go to the egress with the record,
-which is read from the bank through the registered index.
+mask from the epoch unit) and leaves out the slot that the registered pick
+already names, so a pick taken in cycle t is never offered again in t+1,
+although its issued state only shows from t+1. The pick register loads the
+candidate when it is empty, when the egress takes the pick, or when the
+candidate is older than the registered pick, and otherwise keeps it. The last
+test ANDs the candidate with the age row of the registered pick, which is
+selected from flops in parallel with the eligibility, so the take only enters
+at the load enable. The index and the local flag go to the egress with the
+record, which is read from the bank through the registered index.
+
+The replacement matters while the egress cannot take (every tracker busy, the
+AW register or the W job queue full). For example, slot 9 (ID 0) is the pick
+and waits for a tracker. Slot 4 (ID 5) is older, but it waited on an older
+ID 5 write that has just been issued. Slot 4 becomes eligible, is the
+candidate, and replaces slot 9 in the pick, so it goes first when a tracker
+frees. A pick is only replaced by an older slot, so it never moves back and
+forth, and a replaced slot is picked again in its turn. The registered pick
+stays eligible while it waits, because its wait bit is only set at
+allocation, D cannot pass its epoch while it is owed, and a discard turns it
+into a local answer.
 
 For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
 are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its
@@ -285,8 +310,9 @@ Checkers and proof
 
 The slot-table checker asserts that a picked persistent write has epoch D and
 an epoch the mask leaves alone, that exactly one eligible slot is the oldest,
-and that the pick stays until taken, names a ready slot and is what the egress
-issues. It keeps its own allocation order
+that the pick names a ready slot and is what the egress issues, and that a
+pick not taken is kept or replaced by a slot that was older than it, which it
+must be whenever an eligible slot is older. It keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
 ID, that the age order of every two slots in use follows allocation order,
 that a waiting slot names an older slot of its ID not yet issued, and that a
@@ -338,7 +364,8 @@ The proof is a k-induction with smtbmc and bitwuzla at depth 6, with helper
 invariants proved alongside (the ghost slot states match the table, the counts
 match the owed writes outside masked epochs, every tracker not expired holds
 epoch D, and the mask and the D-passed-F flag follow their rule). It took 43 s
-in ``make formal`` on commit 3476da3, beside the other three jobs. Five cover statements (a persistent issue of a
+in ``make formal`` on commit 3476da3, beside the other three jobs, and the job
+alone passed again on e9403c1. Five cover statements (a persistent issue of a
 later epoch, D moving, the live limit reached, a discard answered in hold, a
 DURABLE answered OK) are reached within 16 steps, and each property failed on
 a deliberate fault in a copy of the RTL: an eligibility that ignores the epoch
@@ -434,10 +461,12 @@ its slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gave 12,490 cells without the three register-file
-macros on commit 8888b5d, against the specification's budget of 12,000, with a
-worst setup slack of +16.6 ps at 575 MHz (ideal clock), on ``discard_epoch``
-in the epoch unit. The budget is missed by about 490 cells. On 28c8908, before
+``make synth-persist`` gave 12,614 cells without the three register-file
+macros on commit e9403c1, against the specification's budget of 12,000, with a
+worst setup slack of +45.7 ps at 575 MHz (ideal clock), on ``discard_epoch``
+in the epoch unit, and no endpoint missing the clock. The budget is missed by
+about 610 cells. The pick replacement of that commit costs 124 cells, because
+the same target gave 12,490 cells and +16.6 ps on 8888b5d. On 28c8908, before
 the slot table and egress reductions, the same target gave 13,810 cells. The
 egress output queue without data (8bf403c) accounts for about 500 of them:
 the same target gave 12,731 cells and +18.8 ps on 8bf403c, and 13,233 cells
@@ -447,7 +476,12 @@ With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
 optimization across them, commit 8888b5d gave 12,999 cells: the slot table
 4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the
 ingress 1,352. Its worst kept path, +50.6 ps, is in the egress, and the epoch
-unit has +193.6 ps. Note that the kept figures move from run to run of the
+unit has +193.6 ps. On e9403c1 the same run gave 13,142 cells (the slot table
+4,158, the egress 3,956, the epoch unit 1,838, the registers 1,796 and the
+ingress 1,357), and two kept endpoints missed the clock by up to 15.4 ps. Both
+are ``first_q`` bits of the egress's tracker queue, reached from
+``pick_slot_q`` through the record select and the tracker ID compares, which
+the flat run meets. Note that the kept figures move from run to run of the
 same unit source (the slot table gave 4,084 in another run), while two flat
 runs of one source gave the same result. The flat epoch path also moves a long
 way with changes in other units.

@@ -560,7 +560,8 @@ ready at the end of n. Eligibility and the oldest pick read the registered
 slot table and D in n+1 and load the pick register, which loads the AW output
 register in n+2, so AWVALID is high in n+3. The pick register moves on when
 the AW register is empty or hands shake, and the handshake waits for a free
-tracker. These are the only stalls. A downstream
+tracker. These are the only stalls. While the pick waits, an older slot that
+becomes eligible takes its place, and the old pick is ready again. A downstream
 B is matched to the oldest outstanding tracker of its ID in its handshake
 cycle, and the B stage in the next cycle lowers the count and moves D on the
 same edge when it empties a closed epoch D. An AW into the epoch that the B
@@ -569,7 +570,10 @@ registered D and loads the answer register.
 
 It has 40,627 states and takes 23 s in ``make -C model run-persist_pipeline
 THREADS=2``. Each cycle tries 192 input combinations, which is where the time
-goes. With four writes it had 288,325 states and took 247 s.
+goes. With three writes no slot older than a waiting pick ever becomes
+eligible, so the replacement is only reached with four writes (WRITE_LIMIT
+set to 4 by hand, two threads), which gave 288,215 states, no error, in
+203 s.
 
 What the pipeline model checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -308,8 +308,12 @@ begin
     slots[in_pick].state := IN_AW;
   end;
 
-  -- registered pick from registered state
+  -- registered pick from registered state, replaced by an older eligible slot
+  -- when it is not taken
   if picked < SLOT_COUNT & (in_pick = SLOT_COUNT | pick_moves) then
+    slots[picked].state := IN_PICK;
+  elsif picked < in_pick then
+    slots[in_pick].state := READY;
     slots[picked].state := IN_PICK;
   end;
 

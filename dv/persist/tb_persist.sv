@@ -150,6 +150,7 @@ module tb_persist;
   longint unsigned last_l2_w_cycle;
   longint unsigned first_mem_awvalid_cycle;
   longint unsigned mem_aw_order[$];
+  longint unsigned mem_aw_cycles[$];
   longint unsigned last_mem_b_cycle;
   longint unsigned last_resp_valid_cycle;
   longint unsigned last_barrier_cycle;
@@ -213,6 +214,7 @@ module tb_persist;
       end
       if (mem_awvalid && mem_awready) begin
         mem_aw_order.push_back(mem_aw.addr);
+        mem_aw_cycles.push_back(cycle);
         void'(cptp_model_mem_aw(int'(mem_aw.id), mem_aw.addr, int'(mem_aw.len),
                                 int'(mem_aw.size), int'(mem_aw.burst), int'(mem_aw.lock),
                                 int'(mem_aw.cache), int'(mem_aw.prot), int'(mem_aw.qos)));
@@ -1283,6 +1285,66 @@ module tb_persist;
     wait_idle();
   endtask
 
+  // Every tracker is busy, and the B that drains epoch 0 frees the first one.
+  // The held write of epoch 1 is older than a plain write that waits for a
+  // tracker, so it must reach the AW channel first, and by n+4 after that B.
+  task automatic test_pick_after_drain();
+    paxi_aw_t drained;
+    paxi_aw_t held;
+    paxi_aw_t younger;
+    setup_windows();
+    aw_gap_percent = 0;
+    w_gap_percent = 0;
+    bready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.fixed_latency = 1;
+    u_mem.latency_min = 300;
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned b_cycle;
+      int held_at = -1;
+      int younger_at = -1;
+      wait_idle();
+      drained = make_aw(FORM_LINE, 1);
+      drained.id = 1;
+      push_write(drained);
+      push_barrier(0);
+      for (int i = 0; i < NUM_TRACKERS - 1; i++) begin
+        paxi_aw_t filler;
+        filler = make_aw(FORM_LINE, 0);
+        filler.id = 4'(8 + i % 8);
+        u_mem.address_lost[filler.addr] = 1;
+        push_write(filler);
+      end
+      held = make_aw(FORM_LINE, 1);
+      held.id = 2;
+      younger = make_aw(FORM_LINE, 0);
+      younger.id = 3;
+      push_write(held);
+      push_write(younger);
+      wait (aw_queue.size() == 0 && w_queue.size() == 0 && barrier_queue.size() == 0);
+      mem_aw_order.delete();
+      mem_aw_cycles.delete();
+      last_mem_b_cycle = 0;
+      wait (last_mem_b_cycle != 0);
+      b_cycle = last_mem_b_cycle;
+      wait (mem_aw_order.size() >= 2);
+      foreach (mem_aw_order[i]) begin
+        if (mem_aw_order[i] == held.addr && held_at < 0) held_at = i;
+        if (mem_aw_order[i] == younger.addr && younger_at < 0) younger_at = i;
+      end
+      if (held_at < 0 || younger_at < 0 || younger_at < held_at) begin
+        fail($sformatf("round %0d: the held write of epoch 1 reached mem_aw at position %0d, after the younger plain write at %0d",
+                       round, held_at, younger_at));
+      end else if (mem_aw_cycles[held_at] - b_cycle > 4) begin
+        fail($sformatf("round %0d: the held write of epoch 1 had its AW handshake %0d cycles after the draining B, the specification gives n+4",
+                       round, mem_aw_cycles[held_at] - b_cycle));
+      end
+      u_mem.release_lost();
+    end
+    wait_idle();
+  endtask
+
   // Target measurements
 
   task automatic measure_issue();
@@ -1534,6 +1596,7 @@ module tb_persist;
       "random_init": test_random_init();
       "targets": test_targets();
       "pick_behind_local": test_pick_behind_local();
+      "pick_after_drain": test_pick_after_drain();
       "registers": test_registers();
       "model_persist_lost_write_after_resume": test_lost_write_after_resume();
       "model_persist_hold_entry_alias": test_hold_entry_alias();

@@ -797,5 +797,6 @@ built.
        become eligible would put the age search on the egress's take path.
        The n+4 figure is missed only while no tracker is free before the
        draining B frees its own.
-     - No test. The slot checker's ``a_issue_oldest`` allows exactly this
-       one-cycle case.
+     - ``pick_after_drain`` (this case, two rounds), which fails and is in
+       ``dv/known_failures.list``. The slot checker's ``a_issue_oldest``
+       allows exactly this one-cycle case.

@@ -312,7 +312,10 @@ The slot-table checker asserts that a picked persistent write has epoch D and
 an epoch the mask leaves alone, that exactly one eligible slot is the oldest,
 that the pick names a ready slot and is what the egress issues, and that a
 pick not taken is kept or replaced by a slot that was older than it, which it
-must be whenever an eligible slot is older. It keeps its own allocation order
+must be whenever an eligible slot is older. A taken pick has no older slot
+that was eligible in that cycle and the one before (a slot that becomes
+eligible on the edge of the take can be passed once, design review PS-8). It
+keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
 ID, that the age order of every two slots in use follows allocation order,
 that a waiting slot names an older slot of its ID not yet issued, and that a

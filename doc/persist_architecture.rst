@@ -314,7 +314,8 @@ that the pick names a ready slot and is what the egress issues, and that a
 pick not taken is kept or replaced by a slot that was older than it, which it
 must be whenever an eligible slot is older. A taken pick has no older slot
 that was eligible in that cycle and the one before (a slot that becomes
-eligible on the edge of the take can be passed once, design review PS-8). It
+eligible on the edge of the take can be passed once, which the design review
+records). It
 keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
 ID, that the age order of every two slots in use follows allocation order,

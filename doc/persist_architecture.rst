@@ -315,8 +315,7 @@ pick not taken is kept or replaced by a slot that was older than it, which it
 must be whenever an eligible slot is older. A taken pick has no older slot
 that was eligible in that cycle and the one before (a slot that becomes
 eligible on the edge of the take can be passed once, which the design review
-records). It
-keeps its own allocation order
+records). It keeps its own allocation order
 and ID per slot and checks that every issue is the oldest waiting write of its
 ID, that the age order of every two slots in use follows allocation order,
 that a waiting slot names an older slot of its ID not yet issued, and that a

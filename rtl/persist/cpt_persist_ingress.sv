@@ -45,8 +45,8 @@ module cpt_persist_ingress
   localparam logic [SIZE_W-1:0] MAX_SIZE = SIZE_W'(4);
   localparam logic [PAXI_LEN_W-1:0] MAX_LEN = PAXI_LEN_W'(BEATS_PER_LINE - 1);
 
-  localparam int unsigned CHUNK_W = 11;
-  localparam int unsigned CHUNKS = PAGE_NUM_W / CHUNK_W;
+  localparam int unsigned CHUNK_W = 15;
+  localparam int unsigned CHUNKS = (PAGE_NUM_W + CHUNK_W - 1) / CHUNK_W;
 
   // One accepted AW waiting for its W beats
   typedef struct packed {
@@ -84,23 +84,23 @@ module cpt_persist_ingress
   wait_entry_t wait_head;
   logic [PAXI_LEN_W-1:0] beat_q;
 
-  // Page compare in four chunks of 11 bits, each a ripple, joined by a tree.
-  // The address comes straight from the port and the result must reach the
-  // epoch unit's flops in the same cycle, which a 44-bit ripple misses.
+  // A 44-bit ripple from the port misses the epoch unit's flops, so the page
+  // is compared in chunks of 15 bits joined by a tree. The lowest chunk's
+  // ripple starts as equal, so it gives >= and needs no equal term.
   function automatic logic page_at_least(input logic [PAGE_NUM_W-1:0] page_value,
                                          input logic [PAGE_NUM_W-1:0] bound);
     logic [CHUNKS-1:0] greater;
     logic [CHUNKS-1:0] equal;
     logic result;
     for (int c = 0; c < CHUNKS; c++) begin
-      greater[c] = 1'b0;
+      greater[c] = c == 0;
       equal[c]   = 1'b1;
-      for (int b = c * CHUNK_W; b < (c + 1) * CHUNK_W; b++) begin
+      for (int b = c * CHUNK_W; b < (c + 1) * CHUNK_W && b < PAGE_NUM_W; b++) begin
         greater[c] = (page_value[b] && !bound[b]) || (page_value[b] == bound[b] && greater[c]);
         equal[c]   = equal[c] && page_value[b] == bound[b];
       end
     end
-    result = greater[0] || equal[0];
+    result = greater[0];
     for (int c = 1; c < CHUNKS; c++) begin
       result = greater[c] || (equal[c] && result);
     end

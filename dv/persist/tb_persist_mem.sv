@@ -1,5 +1,5 @@
 // Downstream AXI4 write slave: latency, reordering across IDs, errors, lost
-// responses, backpressure and power-fail snapshots
+// responses, unexpected responses, backpressure and power-fail snapshots
 
 module tb_persist_mem
   import cpt_persist_pkg::*;
@@ -31,6 +31,14 @@ module tb_persist_mem
     bit              lost;
   } mem_write_t;
 
+  // A B sent on purpose, at or after at_cycle (see stray_mode_e)
+  typedef struct {
+    logic [3:0]      id;
+    logic [1:0]      resp;
+    stray_mode_e     mode;
+    longint unsigned at_cycle;
+  } mem_stray_t;
+
   // Knobs, set by the test
   int unsigned     aw_ready_percent;
   int unsigned     w_ready_percent;
@@ -41,6 +49,7 @@ module tb_persist_mem
   int unsigned     error_percent;
   int unsigned     lose_percent;
   int unsigned     snapshot_percent;
+  int unsigned     unexpected_percent;
   bit              fixed_latency;
   resp_e           address_resp[longint unsigned];
   bit              address_lost[longint unsigned];
@@ -51,6 +60,10 @@ module tb_persist_mem
   int              issued;
   bit              b_held;
   int              b_index;
+  mem_stray_t      stray_queue[$];
+  bit              b_unexpected;
+  logic [3:0]      b_unexpected_id;
+  logic [1:0]      b_unexpected_resp;
 
   // Statistics
   int unsigned     writes;
@@ -60,6 +73,8 @@ module tb_persist_mem
   int unsigned     snapshots;
   int unsigned     longest_latency;
   longint unsigned b_cycle[$];
+  int unsigned     unexpected_sent;
+  longint unsigned unexpected_cycle[$];
 
   function automatic void configure_default();
     aw_ready_percent = 80;
@@ -71,6 +86,7 @@ module tb_persist_mem
     error_percent = 0;
     lose_percent = 0;
     snapshot_percent = 2;
+    unexpected_percent = 0;
     fixed_latency = 0;
     address_resp.delete();
     address_lost.delete();
@@ -89,6 +105,10 @@ module tb_persist_mem
     b_held = 0;
     b_index = -1;
     b_cycle.delete();
+    stray_queue.delete();
+    b_unexpected = 0;
+    unexpected_sent = 0;
+    unexpected_cycle.delete();
   endfunction
 
   // Lost responses are sent late when the test asks
@@ -110,6 +130,52 @@ module tb_persist_mem
 
   function automatic int pending();
     return outstanding.size();
+  endfunction
+
+  task automatic send_stray(input logic [3:0] id, input logic [1:0] resp,
+                            input stray_mode_e mode = STRAY_SAFE,
+                            input longint unsigned at_cycle = 0);
+    mem_stray_t request;
+    request.id = id;
+    request.resp = resp;
+    request.mode = mode;
+    request.at_cycle = at_cycle;
+    stray_queue.push_back(request);
+  endtask
+
+  function automatic int strays_pending();
+    return stray_queue.size() + int'(b_unexpected);
+  endfunction
+
+  function automatic bit id_outstanding(input logic [3:0] id);
+    foreach (outstanding[i]) if (outstanding[i].id == id) return 1;
+    return 0;
+  endfunction
+
+  // No write of the ID here and no AW of the ID presented now, and unless
+  // the test says otherwise none that the block may issue soon
+  function automatic bit stray_safe(input logic [3:0] id, input bit any_slot = 0);
+    return !id_outstanding(id) && (any_slot || cptp_model_b_unexpected_safe(int'(id)) != 0) &&
+           !(mem_awvalid && mem_aw.id == id);
+  endfunction
+
+  function automatic void release_address(input longint unsigned addr);
+    address_lost.delete(addr);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].lost && outstanding[i].addr == addr) begin
+        outstanding[i].lost = 0;
+        outstanding[i].due = cycle + 1;
+      end
+    end
+  endfunction
+
+  function automatic int oldest_complete(input logic [3:0] id);
+    foreach (outstanding[i]) begin
+      if (outstanding[i].id == id) begin
+        return outstanding[i].beats_got == outstanding[i].beats ? i : -2;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic void take_beat(int index);
@@ -161,7 +227,11 @@ module tb_persist_mem
         if (index < 0) early_beats++;
         else take_beat(index);
       end
-      if (mem_bvalid && mem_bready) begin
+      if (mem_bvalid && mem_bready && b_unexpected) begin
+        unexpected_sent++;
+        unexpected_cycle.push_back(cycle);
+        b_unexpected = 0;
+      end else if (mem_bvalid && mem_bready) begin
         longint unsigned latency;
         latency = cycle - outstanding[b_index].aw_cycle;
         if (latency > longest_latency) longest_latency = int'(latency);
@@ -181,6 +251,8 @@ module tb_persist_mem
   end
 
   // Drive for the next cycle
+  bit aw_ready_draw;
+
   always @(negedge clk) begin
     if (!active) begin
       mem_awready <= 1'b0;
@@ -204,9 +276,42 @@ module tb_persist_mem
         snapshots++;
       end
 
-      mem_awready <= chance(aw_ready_percent);
+      // Drawn in this order whatever else happens, so that a seed keeps its stimulus
+      aw_ready_draw = chance(aw_ready_percent);
       mem_wready <= chance(w_ready_percent);
-      if (!b_held) begin
+
+      // Directed strays first, then random ones
+      if (!b_held && !b_unexpected && stray_queue.size() != 0 && cycle >= stray_queue[0].at_cycle) begin
+        int index;
+        index = stray_queue[0].mode == STRAY_TO_OLDEST ? oldest_complete(stray_queue[0].id) : -1;
+        if (index >= 0) begin
+          outstanding[index].resp = resp_e'(stray_queue[0].resp);
+          outstanding[index].lost = 0;
+          b_index = index;
+          b_held = 1;
+          void'(stray_queue.pop_front());
+        end else if (index == -1 && stray_safe(stray_queue[0].id, stray_queue[0].mode == STRAY_NOW)) begin
+          b_unexpected = 1;
+          b_unexpected_id = stray_queue[0].id;
+          b_unexpected_resp = stray_queue[0].resp;
+          void'(stray_queue.pop_front());
+        end
+      end
+      if (!b_held && !b_unexpected && unexpected_percent != 0 && chance(unexpected_percent)) begin
+        logic [3:0] choices[$];
+        choices.delete();
+        for (int id = 0; id < 16; id++) if (stray_safe(4'(id))) choices.push_back(4'(id));
+        if (choices.size() != 0) begin
+          b_unexpected = 1;
+          b_unexpected_id = choices[rand_range(0, choices.size() - 1)];
+          b_unexpected_resp = 2'(rand_range(0, 3));
+        end
+      end
+
+      // The ID of a stray B takes no AW until the B is taken
+      mem_awready <= aw_ready_draw &&
+                     !(b_unexpected && mem_awvalid && mem_aw.id == b_unexpected_id);
+      if (!b_held && !b_unexpected) begin
         int candidates[$];
         candidates.delete();
         foreach (outstanding[i]) begin
@@ -226,8 +331,11 @@ module tb_persist_mem
           b_held = 1;
         end
       end
-      mem_bvalid <= b_held;
-      if (b_held) begin
+      mem_bvalid <= b_held || b_unexpected;
+      if (b_unexpected) begin
+        mem_b.id <= b_unexpected_id;
+        mem_b.resp <= resp_e'(b_unexpected_resp);
+      end else if (b_held) begin
         mem_b.id <= outstanding[b_index].id;
         mem_b.resp <= outstanding[b_index].resp;
       end

@@ -42,6 +42,11 @@ package tb_persist_pkg;
   import "DPI-C" function int unsigned cptp_model_register(int addr);
   import "DPI-C" function longint unsigned cptp_model_stat(int which);
   import "DPI-C" function int cptp_model_reg_offset(string name);
+  import "DPI-C" function int cptp_model_b_unexpected_safe(int id);
+  import "DPI-C" function longint unsigned cptp_model_expiry_due();
+  import "DPI-C" function void cptp_model_age_check(int slack, int strict);
+  import "DPI-C" function int cptp_model_trackers();
+  import "DPI-C" function real cptp_model_line_rate(int latency);
 
   // Model statistics
   localparam int STAT_WRITES = 0;
@@ -57,6 +62,19 @@ package tb_persist_pkg;
   localparam int STAT_DRAINS = 10;
   localparam int STAT_SNAPSHOTS = 11;
   localparam int STAT_ERROR_BS = 12;
+  localparam int STAT_UNEXPECTED_BS = 13;
+  localparam int STAT_AGE_CHECKS = 14;
+
+  // B responses that the memory sends on purpose. STRAY_SAFE waits until
+  // its ID has no write outstanding downstream and none that the block may
+  // issue soon. STRAY_NOW only waits for the first, for a test whose writes
+  // of the ID are held by their epoch. STRAY_TO_OLDEST is the B of the ID's
+  // oldest outstanding write, sent ahead of that write's latency.
+  typedef enum int {
+    STRAY_SAFE,
+    STRAY_NOW,
+    STRAY_TO_OLDEST
+  } stray_mode_e;
 
   // Failures
   int error_count = 0;

@@ -50,6 +50,16 @@
    and the model takes whichever the block does. */
 #define WATCHDOG_SLACK 2
 
+/* The specification gives no latency from an event to its IRQ_STATUS bit or
+   log entry, so a W1C clear up to this many cycles after the event may find
+   the bit or the entry set or not, and the model takes either */
+#define EVENT_SLACK 4
+#define NUM_IRQ_BITS 5
+#define IRQ_MASK CPT_PERSIST_IRQ_MASK
+
+/* Tracker overhead k of the rate figure */
+#define TRACKER_OVERHEAD 3
+
 enum { CONSUMER_PORT = 0, CONSUMER_DRAIN = 1 };
 
 typedef struct {
@@ -77,6 +87,8 @@ typedef struct {
     uint64_t accept_cycle;
     uint64_t issue_cycle;
     uint64_t oldest_since;
+    int age_eligible;
+    uint64_t eligible_since;
 } write_t;
 
 typedef struct {
@@ -148,6 +160,22 @@ static struct {
     /* liveness */
     int issue_wait, answer_wait, aw_wait, w_wait, barrier_wait;
     int irq_reported;
+    int age_slack;
+    int age_strict;
+    uint64_t last_aw_cycle;
+
+    /* IRQ_STATUS bits and the log against W1C clears */
+    uint64_t irq_event_cycle[NUM_IRQ_BITS]; /* cycle + 1 of the last event, 0 none */
+    uint64_t irq_clear_cycle[NUM_IRQ_BITS];
+    uint32_t irq_either;
+    uint64_t log_set_cycle;
+    int log_set_failure;
+    uint32_t log_alt;
+    int log_alt_valid;
+    int log_event_valid;
+    uint64_t log_event_cycle;
+    uint32_t log_event_value;
+    int log_event_failure;
     int epoch_touched; /* E, D, hold or the queue may have moved since reset */
     uint64_t last_epoch_activity;
     uint64_t last_activity;
@@ -261,6 +289,14 @@ static int id_predecessors_passed(int index)
     return 1;
 }
 
+static int older_local_answer(int index)
+{
+    for (int i = 0; i < index; i++) {
+        if (m.live[i].id == m.live[index].id && local_answer(&m.live[i])) return 1;
+    }
+    return 0;
+}
+
 static int oldest_of_id(int id)
 {
     for (int i = 0; i < m.live_count; i++) {
@@ -317,8 +353,26 @@ static int entries_open(void)
 }
 
 /* Trackers in use: lower bound counts issued writes only, upper bound also
-   every local answer that could have been given */
+   every local answer that could hold one, because a local answer may wait
+   for its ID's order in a tracker like a forwarded write. A tracker is freed when its
+   B is loaded into the upstream B register, so one answered write that is
+   the oldest of its ID may already have left its tracker. */
 static int trackers_lower(void)
+{
+    int count = 0;
+    int in_register = 0;
+    for (int i = 0; i < m.live_count; i++) {
+        count += m.live[i].issued;
+        if (m.live[i].issued && m.live[i].b_done && !in_register) {
+            int first = 1;
+            for (int j = 0; j < i; j++) first &= m.live[j].id != m.live[i].id;
+            in_register = first;
+        }
+    }
+    return count - in_register;
+}
+
+static int trackers_issued(void)
 {
     int count = 0;
     for (int i = 0; i < m.live_count; i++) count += m.live[i].issued;
@@ -364,6 +418,87 @@ static void epoch_activity(void)
 {
     m.epoch_touched = 1;
     m.last_epoch_activity = m.cycle;
+}
+
+static void set_irq(uint32_t bits)
+{
+    m.irq_status |= bits;
+    m.irq_either &= ~bits;
+    for (int i = 0; i < NUM_IRQ_BITS; i++) {
+        if (bits & (1u << i)) m.irq_event_cycle[i] = m.cycle + 1;
+    }
+}
+
+/* A watchdog expiry can come up to WATCHDOG_SLACK cycles earlier in the
+   block than here, so a clear just before it leaves the bit open */
+static void set_irq_early(uint32_t bits)
+{
+    set_irq(bits);
+    for (int i = 0; i < NUM_IRQ_BITS; i++) {
+        uint64_t clear = m.irq_clear_cycle[i];
+        if ((bits & (1u << i)) && clear != 0 && m.cycle + 1 - clear <= WATCHDOG_SLACK) {
+            m.irq_either |= 1u << i;
+        }
+    }
+}
+
+static void clear_irq(uint32_t bits)
+{
+    for (int i = 0; i < NUM_IRQ_BITS; i++) {
+        uint32_t bit = 1u << i;
+        uint64_t event = m.irq_event_cycle[i];
+        int recent = event != 0 && m.cycle + 1 - event <= EVENT_SLACK;
+        if (!(bits & bit)) continue;
+        m.irq_clear_cycle[i] = m.cycle + 1;
+        if (event == m.cycle + 1) continue;
+        if ((m.irq_status | m.irq_either) & bit) {
+            m.irq_status &= ~bit;
+            if (recent) m.irq_either |= bit;
+            else m.irq_either &= ~bit;
+        }
+    }
+}
+
+/* A failure (SLVERR, DECERR, TIMEOUT) wins the log over an unexpected B in
+   the same cycle, and an event in a clearing cycle is logged */
+static void log_event(int id, int epoch_stamp, int cause)
+{
+    uint32_t value = (1u << 31) | ((uint32_t)cause << 8) | ((uint32_t)epoch_stamp << 4) | (uint32_t)id;
+    int failure = cause != CPTP_CAUSE_UNEXPECTED_B;
+    if (!m.log_event_valid || m.log_event_cycle != m.cycle || (failure && !m.log_event_failure)) {
+        m.log_event_valid = 1;
+        m.log_event_cycle = m.cycle;
+        m.log_event_value = value;
+        m.log_event_failure = failure;
+    }
+    if (!(m.error_log >> 31)) {
+        m.error_log = value;
+        m.log_set_cycle = m.cycle;
+        m.log_set_failure = failure;
+    } else if (failure && !m.log_set_failure && m.log_set_cycle == m.cycle) {
+        m.error_log = value;
+        m.log_set_failure = 1;
+    } else if (cause == CPTP_CAUSE_TIMEOUT && !m.log_set_failure &&
+               m.cycle - m.log_set_cycle <= WATCHDOG_SLACK) {
+        m.log_alt = value;
+        m.log_alt_valid = 1;
+    }
+}
+
+static void clear_log(void)
+{
+    uint32_t old = m.error_log;
+    int recent = (old >> 31) && m.log_set_cycle != m.cycle && m.cycle - m.log_set_cycle <= EVENT_SLACK;
+    m.error_log = 0;
+    m.log_alt_valid = 0;
+    if (m.log_event_valid && m.log_event_cycle == m.cycle) {
+        m.error_log = m.log_event_value;
+        m.log_set_cycle = m.cycle;
+        m.log_set_failure = m.log_event_failure;
+    } else if (recent) {
+        m.log_alt = old;
+        m.log_alt_valid = 1;
+    }
 }
 
 /* Per-cycle entry */
@@ -428,7 +563,7 @@ static void drain_complete(int error)
     m.drain_busy = 0;
     m.drain_done = 1;
     m.drain_error = error;
-    m.irq_status |= CPTP_IRQ_DRAIN_DONE;
+    set_irq(CPTP_IRQ_DRAIN_DONE);
     m.stat[CPTP_STAT_DRAINS]++;
 }
 
@@ -484,6 +619,20 @@ int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int l
                     id, (unsigned long long)addr);
     }
     w = &m.live[index];
+    if (m.age_slack > 0) {
+        m.stat[CPTP_STAT_AGE_CHECKS]++;
+        for (int i = 0; i < index; i++) {
+            const write_t *o = &m.live[i];
+            uint64_t since = o->eligible_since + (uint64_t)m.age_slack;
+            if (o->age_eligible && m.cycle >= since && (m.age_strict || m.last_aw_cycle >= since)) {
+                fail("issue order: write ID %d addr %#llx (accepted in cycle %llu) issued while the older write ID %d addr %#llx (accepted in cycle %llu) may be issued since cycle %llu",
+                     id, (unsigned long long)addr, (unsigned long long)w->accept_cycle, o->id,
+                     (unsigned long long)o->addr, (unsigned long long)o->accept_cycle,
+                     (unsigned long long)o->eligible_since);
+                break;
+            }
+        }
+    }
     if (w->addr != addr || w->len != len || w->size != size || w->burst != burst || w->lock != lock ||
         w->cache != cache || w->prot != prot || w->qos != qos) {
         fail("downstream AW ID %d: addr %#llx len %d size %d burst %d lock %d cache %d prot %d qos %d, expected the next write of the ID: addr %#llx len %d size %d burst %d lock %d cache %d prot %d qos %d",
@@ -514,6 +663,7 @@ int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int l
     if (trackers_lower() >= NUM_TRACKERS) {
         fail("downstream AW issued with all %d trackers holding writes", NUM_TRACKERS);
     }
+    m.last_aw_cycle = m.cycle;
     if (w->undecided) w->undecided = 0;
     w->issued = 1;
     w->issue_number = m.issue_count++;
@@ -570,12 +720,7 @@ int cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last)
     return m.failures;
 }
 
-static void log_failure(const write_t *w, int cause)
-{
-    if (!(m.error_log >> 31)) {
-        m.error_log = (1u << 31) | ((uint32_t)cause << 8) | ((uint32_t)stamp(w->epoch) << 4) | (uint32_t)w->id;
-    }
-}
+static void log_failure(const write_t *w, int cause) { log_event(w->id, stamp(w->epoch), cause); }
 
 /* Hold is applied at the end of the given cycle and holds from the next */
 static void enter_hold(uint64_t epoch, uint64_t cycle, int slack)
@@ -600,7 +745,14 @@ int cptp_model_mem_b(int id, int resp)
             if (w == NULL || o->issue_number < w->issue_number) w = o;
         }
     }
-    if (w == NULL) return fail("downstream B for ID %d with no outstanding write of that ID", id);
+    if (w == NULL) {
+        /* dropped: counted, flagged and logged, nothing else moves */
+        m.errors++;
+        m.stat[CPTP_STAT_UNEXPECTED_BS]++;
+        set_irq(CPTP_IRQ_UNEXPECTED_B);
+        log_event(id, 0, CPTP_CAUSE_UNEXPECTED_B);
+        return m.failures;
+    }
     if (w->beats_out < w->beats) {
         fail("downstream B for ID %d before its last W beat (testbench memory fault)", id);
     }
@@ -615,7 +767,7 @@ int cptp_model_mem_b(int id, int resp)
         m.owed[epoch_index(w->epoch)]--;
         if (resp >= CPTP_RESP_SLVERR) {
             m.flag[epoch_index(w->epoch)] = 1;
-            m.irq_status |= CPTP_IRQ_WRITE_ERROR;
+            set_irq(CPTP_IRQ_WRITE_ERROR);
             log_failure(w, resp);
             enter_hold(w->epoch, m.cycle + 1, 0);
         }
@@ -655,7 +807,7 @@ int cptp_model_l2_aw(int id, uint64_t addr, int len, int size, int burst, int lo
     m.stat[CPTP_STAT_WRITES]++;
     if (w->malformed) {
         m.discarded++;
-        m.irq_status |= CPTP_IRQ_MALFORMED;
+        set_irq(CPTP_IRQ_MALFORMED);
         m.stat[CPTP_STAT_MALFORMED]++;
     }
     if (w->persistent) {
@@ -858,6 +1010,15 @@ int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t
             (!m.epoch_touched || m.cycle - m.last_epoch_activity >= CPTP_QUIET_CYCLES)) {
             mask = 0x000FFF01u;
         }
+        if (addr == REG_IRQ_STATUS && mask != 0) {
+            mask &= ~m.irq_either;
+            m.irq_status = (m.irq_status & ~m.irq_either) | (rdata & m.irq_either);
+            m.irq_either = 0;
+        }
+        if (addr == REG_ERROR_LOG && mask != 0 && m.log_alt_valid) {
+            if (rdata == m.log_alt) expect = m.error_log = m.log_alt;
+            m.log_alt_valid = 0;
+        }
         if ((rdata & mask) != (expect & mask)) {
             fail("APB read of %#x: %#010x, expected %#010x", addr, rdata, expect);
         }
@@ -873,11 +1034,11 @@ int cptp_model_apb_write(int addr, uint32_t wdata, int strb, int slverr)
     if (slverr) return 0;
     switch (addr) {
     case REG_CONTROL: m.control = (m.control & ~mask) | (wdata & mask & 1); break;
-    case REG_IRQ_ENABLE: m.irq_enable = (m.irq_enable & ~mask) | (wdata & mask & 0xF); break;
-    case REG_IRQ_STATUS: m.irq_status &= ~(wdata & mask & 0xF); break;
+    case REG_IRQ_ENABLE: m.irq_enable = (m.irq_enable & ~mask) | (wdata & mask & IRQ_MASK); break;
+    case REG_IRQ_STATUS: clear_irq(wdata & mask & IRQ_MASK); break;
     case REG_TIMEOUT: m.timeout = (m.timeout & ~mask) | (wdata & mask & TIMEOUT_MASK); break;
     case REG_ERROR_LOG:
-        if (wdata & mask & (1u << 31)) m.error_log = 0;
+        if (wdata & mask & (1u << 31)) clear_log();
         break;
     case REG_COMMAND: {
         /* taken in the next cycle; DRAIN_BUSY shows from this one */
@@ -1033,14 +1194,14 @@ static void watchdog(void)
     if (m.timeout == 0 || m.cycle < timed->oldest_since + m.timeout) return;
     timed->expired = 1;
     m.status_timeout = 1;
-    m.irq_status |= CPTP_IRQ_TIMEOUT;
+    set_irq_early(CPTP_IRQ_TIMEOUT);
     m.stat[CPTP_STAT_EXPIRIES]++;
     activity();
     if (timed->persistent) {
         timed->released = 1;
         m.owed[epoch_index(timed->epoch)]--;
         m.flag[epoch_index(timed->epoch)] = 1;
-        log_failure(timed, 1);
+        log_failure(timed, CPTP_CAUSE_TIMEOUT);
         enter_hold(timed->epoch, m.cycle, WATCHDOG_SLACK);
     }
 
@@ -1053,6 +1214,11 @@ static void watchdog(void)
     } else {
         m.watched_number = -1;
     }
+}
+
+static int irq_settled(void)
+{
+    return (m.irq_either & m.irq_enable) == 0 || (m.irq_status & m.irq_enable & ~m.irq_either) != 0;
 }
 
 int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_wready,
@@ -1129,6 +1295,10 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     for (int i = 0; i < m.live_count; i++) {
         write_t *w = &m.live[i];
         int predecessors = id_predecessors_passed(i);
+        int age_eligible = !w->issued && !local_answer(w) && !w->undecided && w->beats_in == w->beats &&
+                           predecessors && (!w->persistent || w->epoch == m.d) && !older_local_answer(i);
+        if (age_eligible && !w->age_eligible) w->eligible_since = m.cycle;
+        w->age_eligible = age_eligible;
         if (w->beats_in < w->beats) owing_beats = 1;
         if (!w->issued && !local_answer(w) && w->beats_in == w->beats && predecessors &&
             (!w->persistent || w->epoch == m.d)) {
@@ -1136,7 +1306,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
             eligible = 1;
         }
         if (oldest_of_id(w->id) == i && w->beats_in == w->beats &&
-            ((local_answer(w) && trackers_lower() < NUM_TRACKERS) || w->b_done)) {
+            ((local_answer(w) && trackers_upper() < NUM_TRACKERS) || w->b_done)) {
             if (!answerable) answerable_write = w;
             answerable = 1;
         }
@@ -1154,10 +1324,10 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     }
     if (answerable && !l2_bvalid) {
         if (++m.answer_wait > CPTP_ANSWER_BOUND) {
-            fail("write ID %d addr %#llx (%s, accepted in cycle %llu) is owed its upstream B, and none has come for %d cycles",
+            fail("write ID %d addr %#llx (%s, accepted in cycle %llu) is owed its upstream B, and none has come for %d cycles (%d writes outstanding downstream)",
                  answerable_write->id, (unsigned long long)answerable_write->addr,
                  answerable_write->malformed ? "malformed" : (answerable_write->discard ? "discarded in hold" : "forwarded, downstream B seen"),
-                 (unsigned long long)answerable_write->accept_cycle, m.answer_wait);
+                 (unsigned long long)answerable_write->accept_cycle, m.answer_wait, trackers_issued());
             m.answer_wait = 0;
         }
     } else {
@@ -1191,7 +1361,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     }
 
     /* reported once until it agrees again */
-    if (cptp_model_quiet() && irq != ((m.irq_status & m.irq_enable) != 0)) {
+    if (cptp_model_quiet() && irq_settled() && irq != ((m.irq_status & m.irq_enable) != 0)) {
         if (!m.irq_reported) {
             fail("irq %d, expected %d (IRQ_STATUS %#x, IRQ_ENABLE %#x)", irq,
                  (m.irq_status & m.irq_enable) != 0, m.irq_status, m.irq_enable);
@@ -1259,6 +1429,38 @@ int cptp_model_open_barriers(void)
         count += m.queue[i].consumer == CONSUMER_PORT && !m.queue[i].answered;
     }
     return count;
+}
+
+int cptp_model_b_unexpected_safe(int id)
+{
+    for (int i = 0; i < m.live_count; i++) {
+        const write_t *w = &m.live[i];
+        if (w->id != id) continue;
+        if (w->issued && !w->b_done) return 0;
+        if (!w->issued && !local_answer(w)) return 0;
+    }
+    return 1;
+}
+
+uint64_t cptp_model_expiry_due(void)
+{
+    write_t *timed = timed_write();
+    if (m.timeout == 0 || timed == NULL || timed->issue_number != m.watched_number) return 0;
+    return timed->oldest_since + m.timeout;
+}
+
+void cptp_model_age_check(int slack, int strict)
+{
+    m.age_slack = slack;
+    m.age_strict = strict;
+}
+
+int cptp_model_trackers(void) { return NUM_TRACKERS; }
+
+double cptp_model_line_rate(int latency)
+{
+    double rate = (double)(MAX_BEATS * NUM_TRACKERS) / (double)(latency + TRACKER_OVERHEAD);
+    return rate > 1.0 ? 1.0 : rate;
 }
 
 int cptp_model_hold(void) { return m.hold; }

@@ -19,7 +19,16 @@ enum {
     CPTP_IRQ_WRITE_ERROR = 1,
     CPTP_IRQ_TIMEOUT = 2,
     CPTP_IRQ_DRAIN_DONE = 4,
-    CPTP_IRQ_MALFORMED = 8
+    CPTP_IRQ_MALFORMED = 8,
+    CPTP_IRQ_UNEXPECTED_B = 16
+};
+
+/* ERROR_LOG causes */
+enum {
+    CPTP_CAUSE_TIMEOUT = 1,
+    CPTP_CAUSE_SLVERR = 2,
+    CPTP_CAUSE_DECERR = 3,
+    CPTP_CAUSE_UNEXPECTED_B = 4
 };
 
 /* Bounds, in cycles, of the liveness checks. Each is far above the
@@ -76,6 +85,26 @@ int      cptp_model_quiet(void);
 uint32_t cptp_model_register(int addr);        /* value the model holds */
 uint64_t cptp_model_stat(int which);
 
+/* 1 when a downstream B of this ID would be unexpected and no write of the
+   ID can take a tracker soon, so the memory may send one on purpose */
+int      cptp_model_b_unexpected_safe(int id);
+
+/* Cycle in which the timed write expires if it stays unanswered, 0 when no
+   write is timed or the watchdog is off */
+uint64_t cptp_model_expiry_due(void);
+
+/* Issue-order check of writes that may be issued (slack 0 turns it off): a
+   write that has been eligible for slack cycles must go before any younger
+   one. Unless strict, the older write must also have been eligible that long
+   before the previous downstream AW, because the block may choose its next
+   write while it waits for a tracker. Used only where the downstream never
+   stalls. */
+void     cptp_model_age_check(int slack, int strict);
+
+/* Trackers, and the line-write rate in beats per cycle at B latency L */
+int      cptp_model_trackers(void);
+double   cptp_model_line_rate(int latency);
+
 enum {
     CPTP_STAT_WRITES = 0,
     CPTP_STAT_PERSISTENT,
@@ -90,6 +119,8 @@ enum {
     CPTP_STAT_DRAINS,
     CPTP_STAT_SNAPSHOTS,
     CPTP_STAT_ERROR_BS,
+    CPTP_STAT_UNEXPECTED_BS,
+    CPTP_STAT_AGE_CHECKS,
     CPTP_STAT_COUNT
 };
 

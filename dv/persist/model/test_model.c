@@ -302,8 +302,72 @@ static void test_liveness(void)
     expect_failures("ninth port barrier", 1);
 }
 
+static void expect_register(const char *name, int addr, unsigned expected)
+{
+    if (cptp_model_register(addr) != expected) {
+        printf("FAIL %s: register %#x is %#x, expected %#x\n", name, addr, cptp_model_register(addr),
+               expected);
+        errors++;
+    }
+}
+
+/* Unexpected downstream B: dropped, counted whatever its BRESP, flagged and
+   logged into an empty log only; a failure in the same cycle wins the log */
+static void test_unexpected_b(void)
+{
+    start();
+    cptp_model_mem_b(5, 1);
+    step();
+    expect_failures("unexpected B taken", 0);
+    expect_register("first unexpected B ERRORS", 0x02C, 1);
+    expect_register("first unexpected B IRQ_STATUS", 0x010, 0x10);
+    expect_register("first unexpected B ERROR_LOG", 0x01C, 0x80000405u);
+
+    cptp_model_mem_b(6, 0);
+    step();
+    expect_register("second unexpected B ERRORS", 0x02C, 2);
+    expect_register("second unexpected B keeps the log", 0x01C, 0x80000405u);
+
+    /* a clear and an event in one cycle: the event wins */
+    cptp_model_mem_b(7, 3);
+    cptp_model_apb_write(0x01C, 0x80000000u, 0xF, 0);
+    cptp_model_apb_write(0x010, 0x10, 0xF, 0);
+    step();
+    expect_register("unexpected B in the clearing cycle", 0x01C, 0x80000407u);
+    expect_register("IRQ bit set in the clearing cycle", 0x010, 0x10);
+
+    /* a B of an ID with a write outstanding is that write's, the next is not */
+    write_line(3, 0x2000);
+    issue_line(3, 0x2000);
+    cptp_model_mem_b(3, 0);
+    step();
+    cptp_model_mem_b(3, 0);
+    step();
+    cptp_model_l2_b(3, 0);
+    step();
+    expect_failures("B of the outstanding write, then an unexpected one", 0);
+    expect_register("one unexpected B of an answered ID", 0x02C, 4);
+    cptp_model_l2_b(3, 0);
+    wanted = "no write of that ID owed";
+    expect_failures("unexpected B passed upstream", 1);
+
+    /* an unexpected B in the cycle of a watchdog expiry: the log takes the
+       expiry */
+    start();
+    persistent_setup();
+    apb(0x018, 10);
+    write_line(2, 0x100000);
+    issue_line(2, 0x100000);
+    while (cptp_model_expiry_due() == 0 || now < cptp_model_expiry_due()) step();
+    cptp_model_mem_b(9, 0);
+    step();
+    expect_register("unexpected B with an expiry in one cycle", 0x01C, 0x80000102u);
+    expect_register("both IRQ bits", 0x010, 0x12);
+}
+
 int main(void)
 {
+    test_unexpected_b();
     test_liveness();
     test_malformed();
     test_persist_order(0);

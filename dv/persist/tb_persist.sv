@@ -1364,10 +1364,13 @@ module tb_persist;
     foreach (rate_latencies[i]) measure_rate(rate_latencies[i]);
   endtask
 
+`include "tb_persist_order_tests.svh"
+
   // Main
 
   string       test_name;
   int unsigned seed;
+  bit          known_test;
 
   initial begin
     // rst_n falls after time 0, so that the flops see its edge whatever
@@ -1489,7 +1492,10 @@ module tb_persist;
       "model_persist_hold_entry_alias": test_hold_entry_alias();
       "model_persist_watchdog_behind_expired": test_watchdog_behind_expired();
       "model_persist_b_stage_current_epoch": test_b_stage_current_epoch();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        order_tests(test_name, known_test);
+        if (!known_test) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
 
     wait_idle();

@@ -103,6 +103,19 @@
     if (u_mem.strays_pending() != 0) fail($sformatf("a stray B was not sent within %0d cycles", limit));
   endtask
 
+  // Polled, because a wait on a function call is not woken in every simulator
+  task automatic wait_pending(input int count, input int limit = 5000);
+    int waited = 0;
+    while (u_mem.pending() != count && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_mem.pending() != count) begin
+      fail($sformatf("%0d writes outstanding downstream after %0d cycles, the stimulus needs %0d",
+                     u_mem.pending(), limit, count));
+    end
+  endtask
+
   task automatic wait_expiries(input longint unsigned count, input int limit);
     int waited = 0;
     while (cptp_model_stat(STAT_EXPIRIES) < count && waited < limit) begin
@@ -233,7 +246,7 @@
     first = line_of(12, 0);
     push_write(first);
     push_write(line_of(12, 0));
-    wait (u_mem.pending() == 2);
+    wait_pending(2);
     u_mem.send_stray(12, RESP_SLVERR, STRAY_TO_OLDEST);
     wait_idle();
     check_registers();
@@ -267,7 +280,7 @@
       lost = line_of(5, 1);
       u_mem.address_lost[lost.addr] = 1;
       push_write(lost);
-      wait (u_mem.pending() == 1);
+      wait_pending(1);
       repeat (3) @(negedge clk);
       due = cptp_model_expiry_due();
       if (due == 0) fail("the model times no write after its issue");
@@ -461,7 +474,7 @@
         held.push_back(aw);
         push_write(aw);
       end
-      wait (u_mem.pending() == cptp_model_trackers());
+      wait_pending(cptp_model_trackers());
       predecessor = line_of(5, round % 2);
       u_mem.address_lost[predecessor.addr] = 1;
       push_write(predecessor);
@@ -679,7 +692,7 @@
       lost.push_back(aw);
       push_write(aw);
     end
-    wait (u_mem.pending() == 6);
+    wait_pending(6);
     repeat (timeout / 2) @(negedge clk);
     u_mem.release_address(lost[0].addr);
     wait_expiries(first + 2, 10 * timeout);

@@ -55,6 +55,7 @@
    the bit or the entry set or not, and the model takes either */
 #define EVENT_SLACK 4
 #define NUM_IRQ_BITS 5
+#define LOG_ALTERNATIVES 8
 #define IRQ_MASK CPT_PERSIST_IRQ_MASK
 
 /* Tracker overhead k of the rate figure */
@@ -170,12 +171,16 @@ static struct {
     uint32_t irq_either;
     uint64_t log_set_cycle;
     int log_set_failure;
-    uint32_t log_alt;
-    int log_alt_valid;
+    uint32_t log_alt[LOG_ALTERNATIVES];
+    int log_alt_count;
     int log_event_valid;
     uint64_t log_event_cycle;
     uint32_t log_event_value;
     int log_event_failure;
+    uint64_t recent_cycle[LOG_ALTERNATIVES]; /* last events, the best of each cycle */
+    uint32_t recent_value[LOG_ALTERNATIVES];
+    int recent_failure[LOG_ALTERNATIVES];
+    int recent_count;
     int epoch_touched; /* E, D, hold or the queue may have moved since reset */
     uint64_t last_epoch_activity;
     uint64_t last_activity;
@@ -459,6 +464,14 @@ static void clear_irq(uint32_t bits)
     }
 }
 
+static void add_log_alternative(uint32_t value)
+{
+    for (int i = 0; i < m.log_alt_count; i++) {
+        if (m.log_alt[i] == value) return;
+    }
+    if (m.log_alt_count < LOG_ALTERNATIVES) m.log_alt[m.log_alt_count++] = value;
+}
+
 /* A failure (SLVERR, DECERR, TIMEOUT) wins the log over an unexpected B in
    the same cycle, and an event in a clearing cycle is logged */
 static void log_event(int id, int epoch_stamp, int cause)
@@ -466,10 +479,23 @@ static void log_event(int id, int epoch_stamp, int cause)
     uint32_t value = (1u << 31) | ((uint32_t)cause << 8) | ((uint32_t)epoch_stamp << 4) | (uint32_t)id;
     int failure = cause != CPTP_CAUSE_UNEXPECTED_B;
     if (!m.log_event_valid || m.log_event_cycle != m.cycle || (failure && !m.log_event_failure)) {
+        int last = m.recent_count - 1;
         m.log_event_valid = 1;
         m.log_event_cycle = m.cycle;
         m.log_event_value = value;
         m.log_event_failure = failure;
+        if (m.recent_count == 0 || m.recent_cycle[last] != m.cycle) {
+            if (m.recent_count == LOG_ALTERNATIVES) {
+                memmove(&m.recent_cycle[0], &m.recent_cycle[1], (LOG_ALTERNATIVES - 1) * sizeof m.recent_cycle[0]);
+                memmove(&m.recent_value[0], &m.recent_value[1], (LOG_ALTERNATIVES - 1) * sizeof m.recent_value[0]);
+                memmove(&m.recent_failure[0], &m.recent_failure[1], (LOG_ALTERNATIVES - 1) * sizeof m.recent_failure[0]);
+                m.recent_count--;
+            }
+            last = m.recent_count++;
+        }
+        m.recent_cycle[last] = m.cycle;
+        m.recent_value[last] = value;
+        m.recent_failure[last] = failure;
     }
     if (!(m.error_log >> 31)) {
         m.error_log = value;
@@ -480,24 +506,26 @@ static void log_event(int id, int epoch_stamp, int cause)
         m.log_set_failure = 1;
     } else if (cause == CPTP_CAUSE_TIMEOUT && !m.log_set_failure &&
                m.cycle - m.log_set_cycle <= WATCHDOG_SLACK) {
-        m.log_alt = value;
-        m.log_alt_valid = 1;
+        add_log_alternative(value);
     }
 }
 
+/* The block may take an event into the log some cycles after its handshake,
+   so any event of the last EVENT_SLACK cycles may land after the clear */
 static void clear_log(void)
 {
-    uint32_t old = m.error_log;
-    int recent = (old >> 31) && m.log_set_cycle != m.cycle && m.cycle - m.log_set_cycle <= EVENT_SLACK;
     m.error_log = 0;
-    m.log_alt_valid = 0;
+    m.log_alt_count = 0;
     if (m.log_event_valid && m.log_event_cycle == m.cycle) {
         m.error_log = m.log_event_value;
         m.log_set_cycle = m.cycle;
         m.log_set_failure = m.log_event_failure;
-    } else if (recent) {
-        m.log_alt = old;
-        m.log_alt_valid = 1;
+        return;
+    }
+    for (int i = 0; i < m.recent_count; i++) {
+        if (m.recent_cycle[i] < m.cycle && m.cycle - m.recent_cycle[i] <= EVENT_SLACK) {
+            add_log_alternative(m.recent_value[i]);
+        }
     }
 }
 
@@ -1015,9 +1043,11 @@ int cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_t
             m.irq_status = (m.irq_status & ~m.irq_either) | (rdata & m.irq_either);
             m.irq_either = 0;
         }
-        if (addr == REG_ERROR_LOG && mask != 0 && m.log_alt_valid) {
-            if (rdata == m.log_alt) expect = m.error_log = m.log_alt;
-            m.log_alt_valid = 0;
+        if (addr == REG_ERROR_LOG && mask != 0 && m.log_alt_count != 0) {
+            for (int i = 0; i < m.log_alt_count; i++) {
+                if (rdata != m.error_log && rdata == m.log_alt[i]) expect = m.error_log = m.log_alt[i];
+            }
+            m.log_alt_count = 0;
         }
         if ((rdata & mask) != (expect & mask)) {
             fail("APB read of %#x: %#010x, expected %#010x", addr, rdata, expect);

@@ -649,6 +649,8 @@
     int ids[] = '{1, 1, 1, 2, 2, 4, 1, 2};
     int timeout = 60;
     int first;
+    int hits;
+    longint unsigned due;
     setup_windows();
     reg_write("IRQ_ENABLE", 32'h2);
     reg_write("TIMEOUT", timeout);
@@ -705,6 +707,38 @@
     u_mem.release_lost();
     wait_idle();
     resume_if_held();
+
+    // Round 3: a B in its own write's expiry cycle, OKAY and SLVERR, plain
+    // and persistent. The write is timed from the expiry of the one before
+    // it, so its expiry cycle is exact.
+    hits = 0;
+    for (int kind = 0; kind < 4; kind++) begin
+      longint unsigned expiries = cptp_model_stat(STAT_EXPIRIES);
+      reg_write("ERROR_LOG", 32'h8000_0000);
+      reg_write("IRQ_STATUS", 32'h1F);
+      lost.delete();
+      lost.push_back(line_of(6, 0));
+      lost.push_back(line_of(7, kind >= 2));
+      foreach (lost[i]) begin
+        u_mem.address_lost[lost[i].addr] = 1;
+        push_write(lost[i]);
+      end
+      wait_pending(2);
+      wait_expiries(expiries + 1, 4 * timeout);
+      repeat (2) @(negedge clk);
+      due = cptp_model_expiry_due();
+      u_mem.send_stray(7, kind % 2 ? RESP_SLVERR : RESP_OKAY, STRAY_TO_OLDEST, due);
+      wait_expiries(expiries + 2, 4 * timeout);
+      repeat (3) @(negedge clk);
+      if (u_mem.b_cycle.size() != 0 && u_mem.b_cycle[$] == due) hits++;
+      u_mem.release_lost();
+      wait_idle();
+      check_registers();
+      resume_if_held();
+      repeat (4) @(negedge clk);
+    end
+    if (hits == 0) fail("no B met its own write's expiry cycle");
+    $display("B responses in their own write's expiry cycle: %0d of 4", hits);
     reg_write("TIMEOUT", 32'd0);
     reg_write("ERROR_LOG", 32'h8000_0000);
     reg_write("IRQ_STATUS", 32'h1F);
@@ -761,6 +795,9 @@
     u_mem.long_max = 800;
     u_mem.error_percent = 2;
     u_mem.lose_percent = 2;
+    // AWREADY high, so that a write's watchdog count starts at a known
+    // distance from its AW handshake
+    u_mem.aw_ready_percent = 100;
   endtask
 
   task automatic test_reset_under_load();

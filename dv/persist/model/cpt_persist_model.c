@@ -763,9 +763,12 @@ static void enter_hold(uint64_t epoch, uint64_t cycle, int slack)
     }
 }
 
+static void expire(write_t *timed);
+
 int cptp_model_mem_b(int id, int resp)
 {
     write_t *w = NULL;
+    int expiring;
     activity();
     for (int i = 0; i < m.live_count; i++) {
         write_t *o = &m.live[i];
@@ -784,6 +787,8 @@ int cptp_model_mem_b(int id, int resp)
     if (w->beats_out < w->beats) {
         fail("downstream B for ID %d before its last W beat (testbench memory fault)", id);
     }
+    expiring = m.timeout != 0 && !w->expired && w->issue_number == m.watched_number &&
+               m.cycle >= w->oldest_since + m.timeout;
     w->b_done = 1;
     w->resp = resp;
     if (resp >= CPTP_RESP_SLVERR) {
@@ -791,6 +796,17 @@ int cptp_model_mem_b(int id, int resp)
         m.stat[CPTP_STAT_ERROR_BS]++;
     }
     if (w->persistent) epoch_activity();
+
+    /* A B in its own write's expiry cycle: the watchdog still expires, and a
+       failing B sets its flag too and takes the log */
+    if (expiring) {
+        if (w->persistent && resp >= CPTP_RESP_SLVERR) {
+            set_irq(CPTP_IRQ_WRITE_ERROR);
+            log_failure(w, resp);
+        }
+        expire(w);
+        return m.failures;
+    }
     if (w->persistent && !w->released) {
         m.owed[epoch_index(w->epoch)]--;
         if (resp >= CPTP_RESP_SLVERR) {
@@ -1222,6 +1238,11 @@ static void watchdog(void)
         timed->oldest_since = timed->issue_cycle == m.cycle ? m.cycle : m.cycle + 1;
     }
     if (m.timeout == 0 || m.cycle < timed->oldest_since + m.timeout) return;
+    expire(timed);
+}
+
+static void expire(write_t *timed)
+{
     timed->expired = 1;
     m.status_timeout = 1;
     set_irq_early(CPTP_IRQ_TIMEOUT);

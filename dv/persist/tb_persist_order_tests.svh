@@ -3,7 +3,7 @@
   // Port monitors
   int unsigned     ids_issued[16];
   int unsigned     b_meets_answer;
-  int unsigned     b_meets_local_answer;
+  int unsigned     b_meets_slverr;
   int unsigned     peak_outstanding;
   longint unsigned last_apb_cycle;
   longint unsigned irq_rise[$];
@@ -18,7 +18,7 @@
       if (mem_awvalid && mem_awready) ids_issued[mem_aw.id]++;
       if (mem_bvalid && mem_bready && l2_bvalid && l2_bready && mem_b.id == l2_b.id) begin
         b_meets_answer++;
-        if (l2_b.resp == RESP_SLVERR && mem_b.resp == RESP_OKAY) b_meets_local_answer++;
+        if (l2_b.resp == RESP_SLVERR && mem_b.resp == RESP_OKAY) b_meets_slverr++;
       end
       if (u_mem.pending() > peak_outstanding) peak_outstanding = u_mem.pending();
       if (psel && penable && pready) last_apb_cycle = cycle;
@@ -51,7 +51,7 @@
   function automatic void clear_monitors();
     foreach (ids_issued[i]) ids_issued[i] = 0;
     b_meets_answer = 0;
-    b_meets_local_answer = 0;
+    b_meets_slverr = 0;
     peak_outstanding = 0;
     irq_rise.delete();
     model_expiry.delete();
@@ -149,7 +149,7 @@
 
   // Unexpected downstream B
 
-  // A stray B in the completing cycle of an APB write; retried while the
+  // A stray B in the completing cycle of an APB write, retried while the
   // block holds mem_bready low in that cycle
   task automatic stray_with_write(input string name, input logic [31:0] data, input int id);
     bit hit = 0;
@@ -185,7 +185,7 @@
     u_mem.latency_max = 20;
     u_mem.long_percent = 0;
 
-    // Idle block, every BRESP; only the first is logged
+    // Idle block, every BRESP, and only the first is logged
     for (int resp = 0; resp < 4; resp++) begin
       u_mem.send_stray(4'(3 * resp + 1), 2'(resp));
       wait_strays();
@@ -274,7 +274,7 @@
     end
 
     // A stray B in the cycle of a persistent write's expiry and one a cycle
-    // after it; the log takes the expiry both times
+    // after it. The log takes the expiry both times.
     for (int offset = 0; offset < 2; offset++) begin
       longint unsigned expiries = cptp_model_stat(STAT_EXPIRIES);
       lost = line_of(5, 1);
@@ -772,14 +772,14 @@
     wait_idle();
     resume_if_held();
     $display("downstream B met an upstream B of its ID %0d times, %0d of them an upstream SLVERR",
-             b_meets_answer, b_meets_local_answer);
+             b_meets_answer, b_meets_slverr);
     if (b_meets_answer < 20) fail($sformatf("a downstream B met an upstream B of its ID only %0d times", b_meets_answer));
-    if (b_meets_local_answer < 5) fail($sformatf("a downstream OKAY met an upstream SLVERR of its ID only %0d times", b_meets_local_answer));
+    if (b_meets_slverr < 5) fail($sformatf("a downstream OKAY met an upstream SLVERR of its ID only %0d times", b_meets_slverr));
   endtask
 
-  // Reset in the middle of all of it: every tracker busy, same-ID chains,
-  // local answers, holds and expiries; then a write and a barrier in the
-  // first cycle after reset
+  // Reset under load, with every tracker busy, same-ID chains, local
+  // answers, holds or expiries, then a write and a barrier in the first
+  // cycle after reset
   task automatic load_everything();
     id_count = 16;
     persist_percent = 50;

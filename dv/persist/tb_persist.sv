@@ -1476,11 +1476,13 @@ module tb_persist;
   endtask
 
   `include "tb_persist_mutant_tests.svh"
+  `include "tb_persist_order_tests.svh"
 
   // Main
 
   string       test_name;
   int unsigned seed;
+  bit          known_test;
 
   initial begin
     // rst_n falls after time 0, so that the flops see its edge whatever
@@ -1607,7 +1609,10 @@ module tb_persist;
       "first_durable_answers": test_first_durable_answers();
       "hold_entry_with_barrier": test_hold_entry_with_barrier();
       "expiry_meets_failing_b": test_expiry_meets_failing_b();
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        order_tests(test_name, known_test);
+        if (!known_test) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
 
     wait_idle();

@@ -171,7 +171,7 @@ $(VL_DIR)/top.status: FORCE
 	done) >$(VL_DIR)/model.log 2>&1; then echo "model build failed, see $(VL_DIR)/model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(TOP_TB_LIST) >$(VL_DIR)/tb_top.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_top.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/model/*.o 2>/dev/null) \
 	  $$(grep -E '\.(cc|cpp)[[:space:]]*$$' $(TOP_TB_LIST) | sed 's|^|$(CURDIR)/|') \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_top \
 	  -Mdir $(VL_DIR)/top -o sim >$(VL_DIR)/top.log 2>&1; }; then echo "build failed, see $(VL_DIR)/top.log" >$@; \
@@ -186,7 +186,7 @@ $(VL_DIR)/ring16.status: FORCE
 	done) >$(VL_DIR)/ring16-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/ring16-model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(RING_TB_LIST) >$(VL_DIR)/tb_ring16.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_ring16.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/ring16-model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/ring16-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_ring16 \
 	  -Mdir $(VL_DIR)/ring16 -o sim >$(VL_DIR)/ring16.log 2>&1; }; then echo "build failed, see $(VL_DIR)/ring16.log" >$@; \
 	else echo ok >$@; fi
@@ -200,7 +200,7 @@ $(VL_DIR)/persist.status: FORCE
 	done) >$(VL_DIR)/persist-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/persist-model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(PERSIST_TB_LIST) >$(VL_DIR)/tb_persist.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_persist.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/persist-model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/persist-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/persist -CFLAGS -I$(CURDIR)/dv/persist/model --top-module tb_persist \
 	  -Mdir $(VL_DIR)/persist -o sim >$(VL_DIR)/persist.log 2>&1; }; then echo "build failed, see $(VL_DIR)/persist.log" >$@; \
 	else echo ok >$@; fi

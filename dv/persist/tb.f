@@ -1,3 +1,4 @@
++incdir+dv/persist
 -f rtl/cpt_persist_top.f
 -f rtl/cpt_persist_checkers.f
 dv/persist/tb_persist_pkg.sv

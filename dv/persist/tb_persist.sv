@@ -1234,6 +1234,8 @@ module tb_persist;
     end
   endtask
 
+`include "tb_persist_control_tests.svh"
+
   // Target measurements
 
   task automatic measure_issue();
@@ -1482,6 +1484,11 @@ module tb_persist;
       "never_answers": test_watchdog(0);
       "reset_mid_traffic": test_reset_mid_traffic();
       "first_cycle_after_reset": test_first_cycle_after_reset();
+      "window_bounds": test_window_bounds();
+      "register_timing": test_register_timing();
+      "drain_hold": test_drain_hold();
+      "answer_backpressure": test_answer_backpressure();
+      "burst_edges": test_burst_edges();
       "random_init": test_random_init();
       "targets": test_targets();
       "registers": test_registers();

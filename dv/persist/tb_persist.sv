@@ -1182,8 +1182,13 @@ module tb_persist;
       second = make_aw(FORM_LINE, 1);
       second.id = 1;
       push_write(first);
-      wait (u_mem.writes != 0 && u_mem.pending() == 0 && u_mem.b_cycle.size() != 0 &&
-            u_mem.b_cycle[$] == cycle - 1);
+      // Polled one time unit after each rising edge, where a wait would wake,
+      // because Verilator's coverage build never wakes a wait on this condition
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(u_mem.writes != 0 && u_mem.pending() == 0 && u_mem.b_cycle.size() != 0 &&
+                   u_mem.b_cycle[$] == cycle - 1));
       // the next write of the same epoch right behind the B that emptied it
       push_write(second);
       push_barrier(1);

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch figures of the shipped RTL and the checkers' cover points,
-from coverage data merged by verilator_coverage."""
+"""Line and branch figures of each block's shipped RTL and the checkers' cover
+points, from coverage data merged by verilator_coverage."""
 
 import argparse
 import glob
@@ -9,6 +9,12 @@ import re
 import sys
 
 COUNTED_TYPES = ("line", "branch")
+
+# Each block's shipped RTL and its checkers, which are not counted
+BLOCKS = (
+    ("TLB", "rtl/*.sv", "rtl/checkers/*.sv"),
+    ("controller", "rtl/persist/*.sv", "rtl/persist/checkers/*.sv"),
+)
 
 
 class ReportError(Exception):
@@ -116,9 +122,13 @@ def main():
 
     points = read_points(options.data)
     exclusions = read_exclusions(options.exclusions)
-    shipped = sorted(os.path.normpath(path) for path in glob.glob("rtl/*.sv"))
-    if not shipped:
-        raise ReportError("no rtl/*.sv files")
+    blocks = []
+    for name, pattern, _ in BLOCKS:
+        files = sorted(os.path.normpath(path) for path in glob.glob(pattern))
+        if not files:
+            raise ReportError(f"no {pattern} files")
+        blocks.append((name, files))
+    shipped = [path for _, files in blocks for path in files]
     built = set()
     for listing in options.file_list:
         built |= expand_file_list(listing)
@@ -160,26 +170,32 @@ def main():
             problems.append(f"{entry['where']}: no line or branch point in "
                             f"{entry['file']} {entry['first']}-{entry['last']}")
 
-    # Per-file table
+    # Per-file table and total of each block
     width = max(len(path) for path in shipped) + 2
-    print(f"{'File':<{width}}{'Lines':<22}Branches")
-    totals = {kind: [0, 0] for kind in COUNTED_TYPES}
-    for path in shipped:
-        line_hit, line_total = figures[path]["line"]
-        branch_hit, branch_total = figures[path]["branch"]
-        for kind in COUNTED_TYPES:
-            totals[kind][0] += figures[path][kind][0]
-            totals[kind][1] += figures[path][kind][1]
-        if path not in built:
-            note = "  not built by any testbench"
-            problems.append(f"{path} is not in any testbench's file list")
-        elif line_total + branch_total == 0:
-            note = "  no points"
-        else:
-            note = ""
-        print(f"{path:<{width}}{percent(line_hit, line_total):<22}"
-              f"{percent(branch_hit, branch_total)}{note}")
-    print(f"{'Total':<{width}}{percent(*totals['line']):<22}{percent(*totals['branch'])}")
+    low = []
+    for name, files in blocks:
+        print(f"{'File':<{width}}{'Lines':<22}Branches")
+        totals = {kind: [0, 0] for kind in COUNTED_TYPES}
+        for path in files:
+            line_hit, line_total = figures[path]["line"]
+            branch_hit, branch_total = figures[path]["branch"]
+            for kind in COUNTED_TYPES:
+                totals[kind][0] += figures[path][kind][0]
+                totals[kind][1] += figures[path][kind][1]
+            if path not in built:
+                note = "  not built by any testbench"
+                problems.append(f"{path} is not in any testbench's file list")
+            elif line_total + branch_total == 0:
+                note = "  no points"
+            else:
+                note = ""
+            print(f"{path:<{width}}{percent(line_hit, line_total):<22}"
+                  f"{percent(branch_hit, branch_total)}{note}")
+        label = f"Total {name}"
+        print(f"{label:<{width}}{percent(*totals['line']):<22}{percent(*totals['branch'])}")
+        print()
+        low += [(name, kind) for kind in COUNTED_TYPES
+                if totals[kind][1] == 0 or 100.0 * totals[kind][0] / totals[kind][1] < options.target]
     print(f"Excluded: {excluded['line']} line and {excluded['branch']} branch points "
           f"under {len(exclusions)} entries of {options.exclusions}")
 
@@ -190,10 +206,10 @@ def main():
     print(f"Uncovered points: {options.uncovered}")
 
     # Cover points of the checkers
-    checkers = sorted(glob.glob("rtl/checkers/*.sv"))
+    checkers = sorted(os.path.normpath(path) for _, _, pattern in BLOCKS for path in glob.glob(pattern))
     covers = {}
     for fields, count in points:
-        if fields["t"] != "user" or not fields["f"].startswith("rtl/checkers/"):
+        if fields["t"] != "user" or fields["f"] not in checkers:
             continue
         key = (fields["f"], int(fields["l"]), fields.get("o", ""))
         covers[key] = covers.get(key, 0) + count
@@ -213,13 +229,11 @@ def main():
     print()
     for problem in problems:
         print(f"ERROR {problem}")
-    low = [kind for kind in COUNTED_TYPES
-           if totals[kind][1] == 0 or 100.0 * totals[kind][0] / totals[kind][1] < options.target]
-    for kind in low:
-        print(f"FAIL coverage: total {kind} figure below the {options.target:g}% target")
+    for name, kind in low:
+        print(f"FAIL coverage: {name} {kind} figure below the {options.target:g}% target")
     if problems or low:
         return 1
-    print(f"PASS coverage: lines and branches at or above {options.target:g}%")
+    print(f"PASS coverage: lines and branches of each block at or above {options.target:g}%")
     return 0
 
 

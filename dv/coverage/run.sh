@@ -5,20 +5,26 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 : "${RUNS:?}" "${VERILATOR_BUILD:?}" "${RUN_OPTS:?}"
 : "${TESTS_LIST:?}" "${TOP_TB_LIST:?}" "${RING_LIST:?}" "${RING_TB_LIST:?}"
+: "${PERSIST_TESTS_LIST:?}" "${PERSIST_TB_LIST:?}"
 BUILD_DIR=${BUILD_DIR:-build/coverage}
 JOBS=${JOBS:-$(nproc)}
 RUN_LIMIT=${RUN_LIMIT:-900}
 BUILD_LIMIT=${BUILD_LIMIT:-1800}
 MODEL_CFLAGS=${MODEL_CFLAGS:-}
+PERSIST_MODEL_CFLAGS=${PERSIST_MODEL_CFLAGS:-}
 export BUILD_DIR RUN_LIMIT BUILD_LIMIT VERILATOR_BUILD RUN_OPTS TESTS_LIST TOP_TB_LIST RING_LIST RING_TB_LIST \
-  MODEL_CFLAGS
+  PERSIST_TESTS_LIST PERSIST_TB_LIST MODEL_CFLAGS PERSIST_MODEL_CFLAGS
 
 command -v verilator_coverage >/dev/null || { echo "coverage: verilator_coverage is not on PATH" >&2; exit 1; }
 
 rm -rf "$BUILD_DIR/builds" "$BUILD_DIR/runs" "$BUILD_DIR/annotated"
 mkdir -p "$BUILD_DIR/builds" "$BUILD_DIR/runs"
 
-# Verilator build of one testbench: unit.NAME, top or ring16
+# Verilator runs its make in the build folder, so the objects it links are
+# named by absolute path, and BUILD_DIR may be either form
+BUILD_DIR=$(realpath "$BUILD_DIR")
+
+# Verilator build of one testbench: unit.NAME, top, ring16 or persist
 build() {
   local name=$1 dir=$BUILD_DIR/builds/$1
   local log=$dir.log status=$dir.status
@@ -41,12 +47,15 @@ build() {
   fi
 
   # The C model files of a full-chip list are compiled as C, as in make test
-  local list top
-  if [[ $name == top ]]; then
-    list=$TOP_TB_LIST top=tb_top
-  else
-    list=$RING_TB_LIST top=tb_ring16
-  fi
+  local list top cflags=$MODEL_CFLAGS includes=(-CFLAGS "-I$PWD/dv/model")
+  case $name in
+    top) list=$TOP_TB_LIST top=tb_top ;;
+    ring16) list=$RING_TB_LIST top=tb_ring16 ;;
+    *)
+      list=$PERSIST_TB_LIST top=tb_persist cflags=$PERSIST_MODEL_CFLAGS
+      includes=(-CFLAGS "-I$PWD/dv/persist" -CFLAGS "-I$PWD/dv/persist/model")
+      ;;
+  esac
   if [[ ! -f $list ]]; then
     echo "missing $list" >"$status"
     return
@@ -55,26 +64,35 @@ build() {
   local source
   for source in $(grep -E '\.c[[:space:]]*$' "$list" || true); do
     # shellcheck disable=SC2086
-    if ! cc $MODEL_CFLAGS -c -o "$dir/model/$(basename "$source" .c).o" "$source" >>"$log" 2>&1; then
+    if ! cc $cflags -c -o "$dir/model/$(basename "$source" .c).o" "$source" >>"$log" 2>&1; then
       echo "model build failed, see $log" >"$status"
       return
     fi
   done
   grep -vE '\.(c|cc|cpp)[[:space:]]*$' "$list" >"$dir/$top.f" || true
   local extra=()
-  mapfile -t extra < <(ls "$PWD/$dir"/model/*.o 2>/dev/null;
+  mapfile -t extra < <(ls "$dir"/model/*.o 2>/dev/null;
     grep -E '\.(cc|cpp)[[:space:]]*$' "$list" | sed "s|^|$PWD/|")
   if timeout "$BUILD_LIMIT" "${verilator[@]}" -f "$dir/$top.f" "${extra[@]}" \
-    -CFLAGS "-I$PWD/dv/model" --top-module "$top" -Mdir "$dir" -o sim >>"$log" 2>&1; then
+    "${includes[@]}" --top-module "$top" -Mdir "$dir" -o sim >>"$log" 2>&1; then
     echo ok >"$status"
   else
     echo "build failed, see $log" >"$status"
   fi
 }
 
-# One run: unit.NAME, top.NAME.SEED, ring16.NAME.SEED, or a word that make
-# test fails outright (an unreadable or missing tests list). Writes NAME SEED
-# PASS|FAIL DETAIL to the run's .res file.
+# Tests list of a run word
+list_of() {
+  case $1 in
+    ring16*) echo "$RING_LIST" ;;
+    persist*) echo "$PERSIST_TESTS_LIST" ;;
+    *) echo "$TESTS_LIST" ;;
+  esac
+}
+
+# One run: unit.NAME, top.NAME.SEED, ring16.NAME.SEED, persist.NAME.SEED, or
+# a word that make test fails outright (an unreadable or missing tests list).
+# Writes NAME SEED PASS|FAIL DETAIL to the run's .res file.
 run() {
   local word=$1 base=$BUILD_DIR/runs/$1
   local log=$base.log dat=$base.dat result=$base.res
@@ -86,25 +104,24 @@ run() {
       build_name=$word
       plusargs=(+seed=1)
       ;;
-    top.* | ring16.*)
+    top.* | ring16.* | persist.*)
       build_name=${word%%.*}
       local stem=${word#*.}
       name=${stem%.*}
       seed=${stem##*.}
-      [[ $build_name == top ]] && list=$TESTS_LIST || list=$RING_LIST
+      list=$(list_of "$word")
       read -r -a plusargs < <(awk -v n="$name" -v s="$seed" '{ sub(/#.*/, "") }
         $1 == n && $2 == s { for (i = 3; i <= NF; i++) printf "%s ", $i; exit }' "$list")
       plusargs=(+test="$name" +seed="$seed" "${plusargs[@]}")
-      [[ $build_name == top ]] || name=ring16:$name
+      [[ $build_name == top ]] || name=$build_name:$name
       ;;
     *bad.*)
-      [[ $word == ring16* ]] && list=$RING_LIST || list=$TESTS_LIST
-      printf '%s\t-\tFAIL\tline %s is not NAME SEED [PLUSARGS]\n' "$list" "${word#*bad.}" >"$result"
+      printf '%s\t-\tFAIL\tline %s is not NAME SEED [PLUSARGS]\n' "$(list_of "$word")" "${word#*bad.}" \
+        >"$result"
       return
       ;;
     *)
-      [[ $word == ring16* ]] && list=$RING_LIST || list=$TESTS_LIST
-      printf '%s\t-\tFAIL\tmissing\n' "$list" >"$result"
+      printf '%s\t-\tFAIL\tmissing\n' "$(list_of "$word")" >"$result"
       return
       ;;
   esac
@@ -133,14 +150,14 @@ run() {
   printf '%s\t%s\t%s\t%s\n' "$name" "$seed" "$([[ -z $detail ]] && echo PASS || echo FAIL)" \
     "${detail:-$log}" >"$result"
 }
-export -f build run
+export -f build run list_of
 
 # Builds
 builds=()
 for word in $RUNS; do
   case $word in
     unit.*) builds+=("$word") ;;
-    top.* | ring16.*) builds+=("${word%%.*}") ;;
+    top.* | ring16.* | persist.*) builds+=("${word%%.*}") ;;
   esac
 done
 mapfile -t builds < <(printf '%s\n' "${builds[@]}" | sort -u)
@@ -150,6 +167,14 @@ printf '%s\n' "${builds[@]}" | xargs -P "$JOBS" -I{} bash -c 'build "$1"' _ {}
 # Runs
 # shellcheck disable=SC2086
 printf '%s\n' $RUNS | xargs -P "$JOBS" -I{} bash -c 'run "$1"' _ {}
+
+# Known failures, as make test reads them: NAME REASON
+declare -A known=()
+if [[ -n ${KNOWN_LIST:-} && -f $KNOWN_LIST ]]; then
+  while read -r name reason; do
+    if [[ -n $reason ]]; then known[$name]=$reason; fi
+  done < <(sed -e 's/#.*//' "$KNOWN_LIST")
+fi
 
 failed=0
 for word in $RUNS; do
@@ -164,6 +189,8 @@ for word in $RUNS; do
   [[ $name == unit:* || $seed == - ]] || label="$name seed=$seed"
   if [[ $outcome == PASS ]]; then
     printf 'PASS  %s\n' "$label"
+  elif [[ -n ${known[$name]:-} ]]; then
+    printf 'KNOWN FAIL  %s: %s (%s)\n' "$label" "$detail" "${known[$name]}"
   else
     printf 'FAIL  %s: %s\n' "$label" "$detail"
     failed=1
@@ -199,6 +226,7 @@ python3 dv/coverage/report.py --data "$BUILD_DIR/merged.dat" --exclusions dv/cov
       case $build in
         top) echo "--file-list $BUILD_DIR/builds/top/tb_top.f" ;;
         ring16) echo "--file-list $BUILD_DIR/builds/ring16/tb_ring16.f" ;;
+        persist) echo "--file-list $BUILD_DIR/builds/persist/tb_persist.f" ;;
         *) echo "--file-list dv/unit/${build#unit.}/tb.f" ;;
       esac
     done) | tee "$BUILD_DIR/report.txt" || rc=1

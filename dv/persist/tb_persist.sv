@@ -1494,6 +1494,8 @@ module tb_persist;
       "drain_hold": test_drain_hold();
       "answer_backpressure": test_answer_backpressure();
       "burst_edges": test_burst_edges();
+      "drain_meets_failure": test_drain_meets_failure();
+      "watchdog_meets_b": test_watchdog_meets_b();
       "random_init": test_random_init();
       "targets": test_targets();
       "registers": test_registers();

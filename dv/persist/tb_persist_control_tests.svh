@@ -264,3 +264,68 @@
     settle();
     check_registers();
   endtask
+
+  // Waits for the next downstream AW handshake
+  task automatic wait_mem_aw();
+    int unsigned start = u_mem.writes;
+    while (u_mem.writes == start) @(negedge clk);
+  endtask
+
+  // Leaves hold, if a failure entered it, with the log and interrupts cleared
+  task automatic clear_and_resume();
+    settle();
+    check_registers();
+    reg_write("ERROR_LOG", 32'h8000_0000);
+    reg_write("IRQ_STATUS", 32'h1F);
+    if (cptp_model_hold()) reg_write("COMMAND", 32'h1);
+    settle();
+  endtask
+
+  // A DRAIN written from four cycles before to four cycles after a failing B
+  // of its epoch, so that it is accepted before, at and after hold entry
+  task automatic test_drain_meets_failure();
+    localparam int LATENCY = 30;
+    setup_windows();
+    reg_write("IRQ_ENABLE", 32'h5);
+    aw_gap_percent = 0;
+    w_gap_percent = 0;
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.fixed_latency = 1;
+    u_mem.latency_min = LATENCY;
+    for (int offset = -4; offset <= 4; offset++) begin
+      paxi_aw_t failing = make_aw(FORM_LINE, 1);
+      u_mem.address_resp[failing.addr] = RESP_SLVERR;
+      push_write(failing);
+      wait_mem_aw();
+      repeat (LATENCY - 2 + offset) @(negedge clk);
+      reg_write("COMMAND", 32'h2);
+      clear_and_resume();
+      u_mem.address_resp.delete();
+    end
+  endtask
+
+  // A persistent write whose watchdog limit falls from four cycles before to
+  // four cycles after its B, under a DURABLE barrier
+  task automatic test_watchdog_meets_b();
+    localparam int LATENCY = 24;
+    setup_windows();
+    reg_write("IRQ_ENABLE", 32'h3);
+    aw_gap_percent = 0;
+    w_gap_percent = 0;
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.fixed_latency = 1;
+    u_mem.latency_min = LATENCY;
+    for (int limit = LATENCY - 4; limit <= LATENCY + 4; limit++) begin
+      reg_write("TIMEOUT", 32'(limit));
+      push_write(make_aw(FORM_LINE, 1));
+      push_barrier(1);
+      clear_and_resume();
+      reg_write("COMMAND", 32'h1);
+    end
+  endtask

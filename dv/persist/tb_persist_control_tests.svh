@@ -56,17 +56,18 @@
       check_registers();
     end
 
-    // Overlapping windows, then ordering off with every window enabled
-    set_window(0, 56'h00_0100_0000_0000, 56'h00_0100_0FFF_F000, 1);
-    set_window(1, 56'h00_0100_0800_0000, 56'h00_0101_0000_0000, 1);
-    for (int i = 0; i < 20; i++) begin
-      push_write(page_write(44'h01_0000_0000 + rand_range(0, 44'h10_0000)));
+    // Windows 0 and 1 overlap on pages 0x10008000 to 0x1000FFFF, and the
+    // writes fall in either, both or neither, then ordering is turned off
+    set_window(0, 64'h1000_0000 << 12, 64'h1000_FFFF << 12, 1);
+    set_window(1, 64'h1000_8000 << 12, 64'h1001_7FFF << 12, 1);
+    for (int i = 0; i < 40; i++) begin
+      push_write(page_write(64'h0FFF_F000 + rand_range(0, 32'h3_0000)));
     end
     settle();
     check_registers();
     reg_write("CONTROL", 32'h0);
     for (int i = 0; i < 20; i++) begin
-      push_write(page_write(44'h01_0000_0000 + rand_range(0, 44'h10_0000)));
+      push_write(page_write(64'h0FFF_F000 + rand_range(0, 32'h3_0000)));
     end
     settle();
   endtask

@@ -175,7 +175,7 @@ $(VL_DIR)/top.status: FORCE
 	done) >$(VL_DIR)/model.log 2>&1; then echo "model build failed, see $(VL_DIR)/model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(TOP_TB_LIST) >$(VL_DIR)/tb_top.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_top.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/model/*.o 2>/dev/null) \
 	  $$(grep -E '\.(cc|cpp)[[:space:]]*$$' $(TOP_TB_LIST) | sed 's|^|$(CURDIR)/|') \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_top \
 	  -Mdir $(VL_DIR)/top -o sim >$(VL_DIR)/top.log 2>&1; }; then echo "build failed, see $(VL_DIR)/top.log" >$@; \
@@ -190,7 +190,7 @@ $(VL_DIR)/ring16.status: FORCE
 	done) >$(VL_DIR)/ring16-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/ring16-model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(RING_TB_LIST) >$(VL_DIR)/tb_ring16.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_ring16.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/ring16-model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/ring16-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/model --top-module tb_ring16 \
 	  -Mdir $(VL_DIR)/ring16 -o sim >$(VL_DIR)/ring16.log 2>&1; }; then echo "build failed, see $(VL_DIR)/ring16.log" >$@; \
 	else echo ok >$@; fi
@@ -204,7 +204,7 @@ $(VL_DIR)/persist.status: FORCE
 	done) >$(VL_DIR)/persist-model.log 2>&1; then echo "model build failed, see $(VL_DIR)/persist-model.log" >$@; \
 	elif ! { grep -vE $(C_FILE) $(PERSIST_TB_LIST) >$(VL_DIR)/tb_persist.f || true; \
 	  timeout $(BUILD_LIMIT) $(VERILATOR_BUILD) -f $(VL_DIR)/tb_persist.f \
-	  $$(ls $(CURDIR)/$(VL_DIR)/persist-model/*.o 2>/dev/null) \
+	  $$(ls $(abspath $(VL_DIR))/persist-model/*.o 2>/dev/null) \
 	  -CFLAGS -I$(CURDIR)/dv/persist -CFLAGS -I$(CURDIR)/dv/persist/model --top-module tb_persist \
 	  -Mdir $(VL_DIR)/persist -o sim >$(VL_DIR)/persist.log 2>&1; }; then echo "build failed, see $(VL_DIR)/persist.log" >$@; \
 	else echo ok >$@; fi
@@ -357,10 +357,12 @@ COVERAGE_TARGET := 90
 
 coverage:
 	@BUILD_DIR=$(COVERAGE_DIR) JOBS=$(NPROC) RUN_LIMIT=$(RUN_LIMIT) BUILD_LIMIT=$(BUILD_LIMIT) TARGET=$(COVERAGE_TARGET) \
-	  RUNS='$(addprefix unit.,$(UNITS)) $(TOP_RUNS) $(RING_RUNS)' \
+	  RUNS='$(addprefix unit.,$(UNITS)) $(TOP_RUNS) $(RING_RUNS) $(PERSIST_RUNS)' \
 	  VERILATOR_BUILD='$(COVERAGE_BUILD)' RUN_OPTS='$(call VERILATOR_RUN_OPTS,$$seed)' \
 	  TESTS_LIST=$(TESTS_LIST) TOP_TB_LIST=$(TOP_TB_LIST) RING_LIST=$(RING_LIST) \
 	  RING_TB_LIST=$(RING_TB_LIST) MODEL_CFLAGS='$(MODEL_CFLAGS)' \
+	  PERSIST_TESTS_LIST=$(PERSIST_TESTS_LIST) PERSIST_TB_LIST=$(PERSIST_TB_LIST) \
+	  PERSIST_MODEL_CFLAGS='$(PERSIST_MODEL_CFLAGS)' KNOWN_LIST=$(KNOWN_LIST) \
 	  dv/coverage/run.sh
 
 # Elaboration check

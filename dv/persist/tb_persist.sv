@@ -1186,8 +1186,13 @@ module tb_persist;
       second = make_aw(FORM_LINE, 1);
       second.id = 1;
       push_write(first);
-      wait (u_mem.writes != 0 && u_mem.pending() == 0 && u_mem.b_cycle.size() != 0 &&
-            u_mem.b_cycle[$] == cycle - 1);
+      // Polled one time unit after each rising edge, where a wait would wake,
+      // because Verilator's coverage build never wakes a wait on this condition
+      do begin
+        @(posedge clk);
+        #1;
+      end while (!(u_mem.writes != 0 && u_mem.pending() == 0 && u_mem.b_cycle.size() != 0 &&
+                   u_mem.b_cycle[$] == cycle - 1));
       // the next write of the same epoch right behind the B that emptied it
       push_write(second);
       push_barrier(1);
@@ -1344,6 +1349,8 @@ module tb_persist;
     end
     wait_idle();
   endtask
+
+  `include "tb_persist_control_tests.svh"
 
   // Target measurements
 
@@ -1597,6 +1604,13 @@ module tb_persist;
       "never_answers": test_watchdog(0);
       "reset_mid_traffic": test_reset_mid_traffic();
       "first_cycle_after_reset": test_first_cycle_after_reset();
+      "window_bounds": test_window_bounds();
+      "register_timing": test_register_timing();
+      "drain_hold": test_drain_hold();
+      "answer_backpressure": test_answer_backpressure();
+      "burst_edges": test_burst_edges();
+      "drain_meets_failure": test_drain_meets_failure();
+      "watchdog_meets_b": test_watchdog_meets_b();
       "random_init": test_random_init();
       "targets": test_targets();
       "pick_behind_local": test_pick_behind_local();

@@ -530,6 +530,8 @@ Where requests meet
      - handled as a barrier in hold
    * - a watchdog expiry and a failing B in one cycle
      - both set their flags, the log takes the B
+   * - a write's watchdog expiry and that write's own B in one cycle
+     - the expiry comes first: the write has expired (flag, hold and TIMEOUT for a persistent write), and its B is taken as its late B, which goes upstream unchanged. A failing B also sets WRITE_ERROR and takes the log
    * - an unexpected downstream B and a failing B or a watchdog expiry in one cycle
      - all set their IRQ_STATUS bits and count, the log takes the failure
    * - an event and a W1C clear of its IRQ_STATUS bit or of the log in one cycle

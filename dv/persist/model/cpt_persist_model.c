@@ -98,7 +98,8 @@ typedef struct {
     int tag;
     uint64_t epoch;
     uint64_t accept_cycle;
-    int open;        /* holds a queue entry */
+    int open;        /* D has not passed its epoch */
+    int entry;       /* took a queue entry, held while open or owed an answer */
     int answered;    /* response seen */
     int due;         /* answer may be given */
     int deadline_set;
@@ -323,11 +324,17 @@ static void remove_barrier(int index)
     m.queue_count--;
 }
 
+/* An entry is held until D has passed its epoch and its answer has left */
+static int entry_held(const barrier_t *b)
+{
+    return b->entry && (b->open || (b->consumer == CONSUMER_PORT && !b->answered));
+}
+
 static int port_entries_open(void)
 {
     int count = 0;
     for (int i = 0; i < m.queue_count; i++) {
-        if (m.queue[i].open && m.queue[i].consumer == CONSUMER_PORT) count++;
+        if (entry_held(&m.queue[i]) && m.queue[i].consumer == CONSUMER_PORT) count++;
     }
     return count;
 }
@@ -353,7 +360,7 @@ static int epochs_full(uint64_t drained)
 static int entries_open(void)
 {
     int count = 0;
-    for (int i = 0; i < m.queue_count; i++) count += m.queue[i].open;
+    for (int i = 0; i < m.queue_count; i++) count += entry_held(&m.queue[i]);
     return count;
 }
 
@@ -942,6 +949,7 @@ int cptp_model_barrier(int kind, int tag)
         b->order_strict = 1;
     } else {
         b->open = 1;
+        b->entry = 1;
         m.close_pending = 1;
     }
     return m.failures;
@@ -1300,6 +1308,7 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
                 barrier_t *b = new_barrier(CONSUMER_DRAIN, CPTP_BARRIER_DURABLE, -1);
                 if (b != NULL) {
                     b->open = 1;
+                    b->entry = 1;
                     m.close_pending = 1;
                 }
             }

@@ -341,15 +341,16 @@ module cpt_persist_epoch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q   <= 1'b0;
-      failed_q <= '0;
-    end else begin
-      if (fail_any || regs_epoch_resume) begin
-        hold_q <= fail_any || hold_stay;
-      end
-      if (fail_any) begin
-        failed_q <= failed_d;
-      end
+      hold_q <= 1'b0;
+    end else if (fail_any || regs_epoch_resume) begin
+      hold_q <= fail_any || hold_stay;
+    end
+  end
+
+  // F is loaded with every failure and read only in hold, so it has no reset
+  always_ff @(posedge clk) begin
+    if (fail_any) begin
+      failed_q <= failed_d;
     end
   end
 

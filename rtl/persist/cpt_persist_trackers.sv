@@ -344,21 +344,26 @@ module cpt_persist_trackers
     if (!rst_n) begin
       watch_have_q        <= 1'b0;
       watch_done_q        <= 1'b0;
-      watch_age_q         <= '0;
       expiry_valid_q      <= 1'b0;
-      expiry_id_q         <= '0;
       expiry_epoch_q      <= '0;
       expiry_persistent_q <= 1'b0;
     end else begin
-      watch_have_q <= watch_found;
-      watch_done_q <= watch_expire || (b_remove && b_timed);
-      watch_age_q <= watch_age;
+      watch_have_q   <= watch_found;
+      watch_done_q   <= watch_expire || (b_remove && b_timed);
       expiry_valid_q <= watch_expire;
       if (watch_expire) begin
-        expiry_id_q <= tracker_q[watch_index].id;
         expiry_epoch_q <= epoch_egress_drained;
         expiry_persistent_q <= tracker_q[watch_index].persistent && !(b_remove && b_timed && b_failed);
       end
+    end
+  end
+
+  // The age is read only while watch_have_q is set, and the ID only beside
+  // expiry_valid_q, so neither has a reset
+  always_ff @(posedge clk) begin
+    watch_age_q <= watch_age;
+    if (watch_expire) begin
+      expiry_id_q <= tracker_q[watch_index].id;
     end
   end
 

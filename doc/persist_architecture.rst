@@ -505,15 +505,22 @@ every bound checker runs on the synchronized reset. The top gates every valid
 and ready output, and ``pready`` and ``irq``, with the synchronized reset, so
 they are low from the moment ``rst_n`` falls until two edges after it rises,
 whatever the units' flops hold. The first transfer after release is taken
-normally. The top checker asserts this. The data buffer and the data fields of
-the queues are not reset, because nothing reads them before they are written,
-which the top checker also asserts (every buffer read hits a word written since
-its slot was taken, and every word is written once per allocation).
+normally. The top checker asserts this. The data buffer, the data fields of
+the queues, the failed epoch F, the watchdog's age and the expiry's ID are not
+reset, because nothing reads them before they are written. For the buffer
+the top checker asserts this (every buffer read hits a word written since its
+slot was taken, and every word is written once per allocation).
 
 Cells and timing
 ----------------
 
-``make synth-persist`` gives MERGED_FIGURES
+``make synth-persist`` gives 11,979 cells without the three register-file
+macros on a1e6bf4, within the specification's budget of 12,000, with a worst
+setup slack of +59.3 ps at 575 MHz (ideal clock) and no endpoint that misses
+the clock. The worst path runs from the slot table's registered pick into the
+trackers' first bits. The margin under the budget is small, and the figure
+moves by about a hundred cells with changes that leave the logic alone (the
+same design with the three registers above still reset gave 11,853).
 
 Earlier figures of the same target show where the cells went. On 28c8908,
 before the slot table and egress reductions, it gave 13,810 cells. The egress

@@ -308,7 +308,7 @@ Barriers
 
 Each barrier request carries a kind and a tag. The block does not check tags, and the L2 keeps the tags of open barriers distinct if it needs to tell their answers apart. ``barrier_ready`` is low while eight port barriers are open. It is driven from flops and does not depend on ``barrier_valid``.
 
-An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when the response port is free. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B. Both kinds hold a queue entry, counted in STATUS.OPEN_BARRIERS, until D has moved past their epoch and their answer has left on ``barrier_resp``. An L2 that leaves answers waiting with ``barrier_resp_ready`` low therefore keeps ``barrier_ready`` low once eight entries are held. Answers leave one per cycle on ``barrier_resp``, and an answer that waits for the port goes before any later one. Answers that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer that is still waiting for its epoch.
+An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when the response port is free. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B. Both kinds hold a queue entry, counted in STATUS.OPEN_BARRIERS, until D has moved past their epoch and their answer has moved into the register that drives ``barrier_resp``. One answer can wait there without an entry. An L2 that leaves answers waiting with ``barrier_resp_ready`` low therefore keeps ``barrier_ready`` low once eight entries are held. Answers leave one per cycle on ``barrier_resp``, and an answer that waits for the port goes before any later one. Answers that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer that is still waiting for its epoch.
 
 The status of a DURABLE answer is kept in epochs. Each live epoch has an error flag, which is set by a SLVERR or DECERR B of one of its persistent writes, by a watchdog expiry on one of them (its durability is then unknown, even if its late B is OKAY) and by the discard of one of them in hold. Each consumer of DURABLE answers, the barrier port and the drain command, has a sticky error bit that takes in every epoch's flag as D moves past that epoch. A port DURABLE answer reports ERROR when the port's sticky bit is set at that moment, and the bit then clears. ORDER answers neither report nor clear it. For example, a DURABLE barrier closes epoch 0, write X joins epoch 1 and an ORDER barrier closes epoch 1. If X later fails, the next port DURABLE answer after D passes epoch 1 reports ERROR, even though X was accepted before the first DURABLE answer.
 
@@ -325,7 +325,7 @@ In hold nothing waits on software:
 
 - Writes of epoch F and earlier still issue and complete.
 - Every persistent write of an epoch after F that waits in a slot, and every persistent write accepted during hold whatever its stamp, is answered with SLVERR upstream in its ID's order without being forwarded. It counts in DISCARDED, is no longer owed and sets its epoch's error flag.
-- At hold entry every open queue entry of epoch F or later is answered (a DURABLE with ERROR, an ORDER was answered already) and freed once its answer has left, and an outstanding drain completes (DRAIN_ERROR set). The answers are ready in the cycle after hold is entered.
+- At hold entry every open queue entry of epoch F or later is answered (a DURABLE with ERROR, an ORDER was answered already) and freed once its answer has moved into the response register, and an outstanding drain completes (DRAIN_ERROR set). The answers are ready in the cycle after hold is entered.
 - A barrier accepted during hold is answered at once, ORDER with OK and DURABLE with ERROR, closes no epoch and takes no queue entry. A DRAIN written during hold completes at once with DRAIN_ERROR.
 - Writes that are not persistent flow as usual.
 

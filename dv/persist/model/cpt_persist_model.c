@@ -324,20 +324,25 @@ static void remove_barrier(int index)
     m.queue_count--;
 }
 
-/* An entry is held until D has passed its epoch and its answer has left */
-static int entry_held(const barrier_t *b)
+/* A port entry is held until D has passed its epoch and its answer has moved
+   into the response register. One answer can wait in that register without
+   an entry, and the model does not see which, so it keeps a lower and an
+   upper count of the port entries held */
+static int port_entries_held(int upper)
 {
-    return b->entry && (b->open || (b->consumer == CONSUMER_PORT && !b->answered));
+    int open = 0;
+    int unanswered = 0;
+    for (int i = 0; i < m.queue_count; i++) {
+        const barrier_t *b = &m.queue[i];
+        if (!b->entry || b->consumer != CONSUMER_PORT) continue;
+        if (b->open) open++;
+        else if (!b->answered) unanswered++;
+    }
+    if (!upper && unanswered > 0) unanswered--;
+    return open + unanswered;
 }
 
-static int port_entries_open(void)
-{
-    int count = 0;
-    for (int i = 0; i < m.queue_count; i++) {
-        if (entry_held(&m.queue[i]) && m.queue[i].consumer == CONSUMER_PORT) count++;
-    }
-    return count;
-}
+static int port_entries_open(void) { return port_entries_held(0); }
 
 static int drain_open(void)
 {
@@ -360,7 +365,8 @@ static int epochs_full(uint64_t drained)
 static int entries_open(void)
 {
     int count = 0;
-    for (int i = 0; i < m.queue_count; i++) count += entry_held(&m.queue[i]);
+    for (int i = 0; i < m.queue_count; i++) count += m.queue[i].open && m.queue[i].consumer == CONSUMER_DRAIN;
+    count += port_entries_open();
     return count;
 }
 
@@ -1410,10 +1416,10 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
         m.w_wait = 0;
     }
     if (barrier_valid && !barrier_ready &&
-        (m.hold || (port_entries_open() < PORT_BARRIERS && !epochs_full(m.d_late)))) {
+        (m.hold || (port_entries_held(1) < PORT_BARRIERS && !epochs_full(m.d_late)))) {
         if (++m.barrier_wait > CPTP_READY_BOUND) {
             fail("barrier_ready low for %d cycles with %d port entries open", m.barrier_wait,
-                 port_entries_open());
+                 port_entries_held(1));
             m.barrier_wait = 0;
         }
     } else {

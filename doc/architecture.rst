@@ -434,9 +434,23 @@ each stage an entry holds and U at its G stage, and those three bits are
 rebuilt from the stage on a hit instead of being stored. The limit is the last
 page of the range, so a range that ends at the top of the 48-bit space can be
 written. Each entry has two comparators, base <= X and X <= limit, and X is
-always the page in the front end's stage-1 key register. A lookup hits when
+always the stage-1 key page. The comparators do not read the key register
+itself. The front end keeps copies of its page for the range TLB
+(``lookup_rtlb_page_s1``), one for each eight entries (``RANGE_KEY_COPIES``
+in the package is 4), and loads them exactly as the key
+register, the shootdown's page loads included. With all 64 comparators on the
+key register, each page bit had 129 loads and the stage-1 path started late.
+The copies carry the ``keep`` attribute, because synthesis would otherwise
+join them back into one register, and the front end's checker asserts that
+every copy equals the key page. A lookup hits when
 both hold and the context matches, and stage 1 registers the lowest matching
-index with its offset and permissions. Stage 2 only adds the offset to the
+index with its offset and permissions. The lowest match is picked by a tree of
+two-way selects over the 32 entries, in which the lower of two neighbours wins
+when it matches. The select of each level is the OR of the matches below it
+and is ready before the data, so a late match passes only one select per
+level. A one-hot select of the lowest match followed by a 32-way AND-OR did
+not meet the clock in ``make synth``, because the select of every entry gates
+the 60 or so bits of the pick. Stage 2 only adds the offset to the
 page, which the front end keeps in its own stage-2 register. Replacement is
 tree-PLRU over 31 bits, updated on every hit, and a fill takes an invalid
 entry first. A range hit reports a 4 KiB page. G entries hold GPA ranges below
@@ -451,7 +465,7 @@ which completes the overlap test with inclusive limits. Entries are cleared at
 the end of the second cycle and the engine sees done one cycle later. Fills are
 refused in both cycles, so no entry changes between the two compares. Keeping
 the shootdown's pages out of the comparators' inputs leaves the 64 comparators
-and the select on a path that starts at the key register alone. The context
+and the select on a path that starts at the key page copies alone. The context
 masks (the current contexts for a lookup, the command's ASID and VMID matches
 for a shootdown) are switched before the per-entry select, so one pair of
 selects serves both. The range TLB's step stays far inside the page TLB's
@@ -694,7 +708,7 @@ and the README lists each measured figure with its make target.
      - 38,000
      - Clock gates on the enabled banks, context indices in the flop arrays,
        valid bits in row groups, per-level walk-cache tags. ``make synth``
-       gives 36,995
+       gives 37,300
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -725,10 +739,12 @@ which the stock ASAP7 flow marks as don't-use.
 Cells by unit
 ~~~~~~~~~~~~~
 
-The flat ``make synth`` run is the figure of record: 36,995 cells. The table
+The flat ``make synth`` run is the figure of record: 37,300 cells. The table
 splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
 below kept, which gives 38,174 cells in all, because synthesis cannot optimize
-across the kept borders. The budget column shares out the 38,000 with a margin
+across the kept borders. The kept run was made before the range TLB's key page
+copies and select tree were added, which took the flat figure from 36,995 to
+37,300 cells. The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
 is the current design at the high effort that ``make synth`` now uses. In that

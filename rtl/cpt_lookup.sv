@@ -25,14 +25,15 @@ module cpt_lookup
     input  logic      walker_lookup_idle,
     input  logic      rwalk_lookup_idle,
 
-    output logic                   lookup_tlb_valid_s1,
-    output lookup_key_t            lookup_tlb_key_s1,
-    output logic        [PN_W-1:0] lookup_tlb_page_s2,
-    input  logic                   ptlb_lookup_hit_s2,
-    input  hit_t                   ptlb_lookup_hit_data_s2,
-    input  logic                   ptlb_lookup_block,
-    input  logic                   rtlb_lookup_hit_s2,
-    input  hit_t                   rtlb_lookup_hit_data_s2,
+    output logic                                         lookup_tlb_valid_s1,
+    output lookup_key_t                                  lookup_tlb_key_s1,
+    output logic        [            PN_W-1:0]           lookup_tlb_page_s2,
+    output logic        [RANGE_KEY_COPIES-1:0][PN_W-1:0] lookup_rtlb_page_s1,
+    input  logic                                         ptlb_lookup_hit_s2,
+    input  hit_t                                         ptlb_lookup_hit_data_s2,
+    input  logic                                         ptlb_lookup_block,
+    input  logic                                         rtlb_lookup_hit_s2,
+    input  hit_t                                         rtlb_lookup_hit_data_s2,
 
     output logic                         lookup_walker_req_valid,
     input  logic                         walker_lookup_req_ready,
@@ -95,6 +96,7 @@ module cpt_lookup
   logic [PORT_W-1:0] port_s1_q;
   result_e early_result_s1_q;
   key_reg_t key_s1_q;
+  (* keep *) logic [RANGE_KEY_COPIES-1:0][PN_W-1:0] rtlb_page_s1_q;
   xlate_e xlate_s1_q;
   slot_check_t check_s1_q;
   logic [ADDR_HIGH_W-1:0] addr_high_s1_q;
@@ -276,13 +278,19 @@ module cpt_lookup
   // compares, so they come straight from flops. While the front end is held,
   // the shootdown passes its span through the key page, so that the range TLB
   // compares only the key.
+  //
+  // The range TLB's 64 comparators read their own copies of the key page, one
+  // for each eight entries, which takes them off the key register's fan-out. The copies load exactly as the key page does. Keep them, or
+  // synthesis joins them back into the key register.
   always_ff @(posedge clk) begin
     slot_s1_q <= slot_s0;
     port_s1_q <= port_s0;
     early_result_s1_q <= early_result_s0;
     key_s1_q <= key_s0;
+    rtlb_page_s1_q <= {RANGE_KEY_COPIES{key_s0.page}};
     if (sd_lookup_key_load) begin
-      key_s1_q.page <= sd_lookup_key_page;
+      key_s1_q.page  <= sd_lookup_key_page;
+      rtlb_page_s1_q <= {RANGE_KEY_COPIES{sd_lookup_key_page}};
     end
     xlate_s1_q <= xlate_s0;
     check_s1_q <= check_s0;
@@ -290,6 +298,7 @@ module cpt_lookup
   end
 
   assign lookup_tlb_valid_s1 = tlb_valid_s1_q;
+  assign lookup_rtlb_page_s1 = rtlb_page_s1_q;
 
   // ASID and VMID go only into the page TLB's compare register. They are read
   // from the snapshot, which cannot change while a request is in the pipeline.

@@ -40,6 +40,7 @@ package cpt_pkg;
   // Range TLB and walk caches
   localparam int unsigned RANGE_ENTRIES = 32;
   localparam int unsigned RANGE_IDX_W = 5;
+  localparam int unsigned RANGE_KEY_COPIES = 4;  // key page registers, each for a block of entries
   localparam int unsigned WALK_CACHE_ENTRIES = 16;
   localparam int unsigned RANGE_DEPTH_MAX = 8;
 

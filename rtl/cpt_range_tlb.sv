@@ -1,10 +1,10 @@
 // Range TLB
 //
 // Thirty-two fully associative range entries in flops, each with a base and a
-// limit comparator against the page in the front end's stage-1 key register.
-// A lookup compares, picks the lowest matching entry and registers it in stage
-// 1, so a fill at the end of stage 1 cannot change a hit already taken. Stage 2
-// only adds the offset. A shootdown runs while the front end is held and takes
+// limit comparator against the front end's stage-1 key page, which we read from
+// copies of the key register. A lookup compares, picks the lowest matching
+// entry and registers it in stage 1, so a fill at the end of stage 1 cannot
+// change a hit already taken. Stage 2 only adds the offset. A shootdown runs while the front end is held and takes
 // two cycles: the key register first holds its last page, and we keep the base
 // compares, then its first page, and the limit compares finish the overlap test.
 
@@ -16,17 +16,19 @@ module cpt_range_tlb
 
     // Lookup
     /* verilator lint_off UNUSEDSIGNAL */
-    // The key ASID and VMID are resolved to context indices upstream
-    input  lookup_key_t                         lookup_tlb_key_s1,
+    // Only the key stage is read here. The ASID and VMID are resolved to
+    // context indices upstream, and the page comes through the copies below.
+    input  lookup_key_t                                     lookup_tlb_key_s1,
     // The key page one cycle later, for the offset add
-    input  logic        [PN_W-1:0]              lookup_tlb_page_s2,
+    input  logic        [            PN_W-1:0]              lookup_tlb_page_s2,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                lookup_tlb_valid_s1,
-    input  logic        [     1:0]              ctx_cur_valid,
-    input  logic        [     1:0][  CTX_W-1:0] ctx_cur_idx,
-    input  logic        [     1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
-    output logic                                rtlb_lookup_hit_s2,
-    output hit_t                                rtlb_lookup_hit_data_s2,
+    input  logic        [RANGE_KEY_COPIES-1:0][   PN_W-1:0] lookup_rtlb_page_s1,
+    input  logic                                            lookup_tlb_valid_s1,
+    input  logic        [                 1:0]              ctx_cur_valid,
+    input  logic        [                 1:0][  CTX_W-1:0] ctx_cur_idx,
+    input  logic        [                 1:0][NUM_CTX-1:0] ctx_cur_vm_mask,
+    output logic                                            rtlb_lookup_hit_s2,
+    output hit_t                                            rtlb_lookup_hit_data_s2,
 
     // Fill
     input  logic         rwalk_rtlb_fill_valid,
@@ -172,23 +174,25 @@ module cpt_range_tlb
     assign entry[i] = restore(valid_q[i], payload_q);
   end
 
-  // Comparators. Both sides always take the stage-1 key page. Entries end
-  // below 2^36 pages, so a page with bit 36 or 37 set is above every limit
-  // and at or above every base.
-  logic [        VPN_W-1:0] key_page;
-  logic                     key_above_space;
+  // Comparators. Both sides of an entry take the key page copy of its block,
+  // which the front end loads exactly as the stage-1 key. Entries end below
+  // 2^36 pages, so a page with bit 36 or 37 set is above every limit and at or
+  // above every base.
+  localparam int unsigned COPY_ENTRIES = RANGE_ENTRIES / RANGE_KEY_COPIES;
+
+  logic [RANGE_ENTRIES-1:0] key_above_space;
   logic [RANGE_ENTRIES-1:0] base_at_or_below;
   logic [RANGE_ENTRIES-1:0] limit_at_or_above;
   logic [RANGE_ENTRIES-1:0] span_hit;
 
-  assign key_page = lookup_tlb_key_s1.page[VPN_W-1:0];
-  assign key_above_space = |lookup_tlb_key_s1.page[PN_W-1:VPN_W];
-
   always_comb begin
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      base_at_or_below[i] = entry[i].base <= key_page;
-      limit_at_or_above[i] = key_page <= entry[i].limit;
-      span_hit[i] = !key_above_space && base_at_or_below[i] && limit_at_or_above[i];
+      logic [PN_W-1:0] key_page;
+      key_page = lookup_rtlb_page_s1[i/COPY_ENTRIES];
+      key_above_space[i] = |key_page[PN_W-1:VPN_W];
+      base_at_or_below[i] = entry[i].base <= key_page[VPN_W-1:0];
+      limit_at_or_above[i] = key_page[VPN_W-1:0] <= entry[i].limit;
+      span_hit[i] = !key_above_space[i] && base_at_or_below[i] && limit_at_or_above[i];
     end
   end
 
@@ -207,10 +211,10 @@ module cpt_range_tlb
   );
 
   always_ff @(posedge sd_upper_clk) begin
-    sd_upper_q <= base_at_or_below | {RANGE_ENTRIES{key_above_space}};
+    sd_upper_q <= base_at_or_below | key_above_space;
   end
 
-  assign sd_span_hit = sd_upper_q & limit_at_or_above & {RANGE_ENTRIES{!key_above_space}};
+  assign sd_span_hit = sd_upper_q & limit_at_or_above & ~key_above_space;
 
   // Context masks. A lookup and a shootdown apply never meet, so the two
   // share one pair of per-entry selects. The masks are switched before the
@@ -242,9 +246,12 @@ module cpt_range_tlb
   end
 
   // Stage 1 match and select
-  logic         [RANGE_ENTRIES-1:0] lookup_match_s1;
-  logic         [RANGE_ENTRIES-1:0] lookup_select_s1;
-  lookup_pick_t                     lookup_pick_s1;
+  localparam int unsigned TREE_LEVELS = RANGE_IDX_W;
+
+  logic         [RANGE_ENTRIES-1:0]                    lookup_match_s1;
+  logic         [    TREE_LEVELS:0][RANGE_ENTRIES-1:0] tree_any;
+  lookup_pick_t [    TREE_LEVELS:0][RANGE_ENTRIES-1:0] tree_pick;
+  lookup_pick_t                                        lookup_pick_s1;
 
   // G-stage entries belong to a VMID, not to an address space, so they match
   // every context of that VMID the way global entries do.
@@ -256,20 +263,39 @@ module cpt_range_tlb
     end
   end
 
-  assign lookup_select_s1 = lowest_one(lookup_match_s1);
-
+  // The lowest match is picked by a tree of two-way selects, in which the lower
+  // of two neighbours wins when it matches. Each level's select is the OR of
+  // the matches below it, which is ready before the data, so the late match
+  // passes one select per level. A one-hot select with an AND-OR missed the
+  // clock in synthesis. Without a match the pick is don't-care, because
+  // nothing reads it then.
+  // The tree is cleared as a whole first, so that the slots no level uses
+  // are not left as latches. That clear is 12,480 bits, past the lint tool's
+  // limit for a replication.
+  /* verilator lint_off WIDTHCONCAT */
   always_comb begin
-    lookup_pick_s1 = '0;
+    tree_any  = '0;
+    tree_pick = '0;
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
-      lookup_pick_s1.offset  = lookup_pick_s1.offset | (entry[i].offset & {PPN_W{lookup_select_s1[i]}});
-      lookup_pick_s1.perm_s1 = lookup_pick_s1.perm_s1 |
-          (entry[i].perm_s1 & PERM_S1_KEPT & {7{lookup_select_s1[i]}});
-      lookup_pick_s1.perm_g = lookup_pick_s1.perm_g |
-          (entry[i].perm_g & PERM_G_KEPT & {7{lookup_select_s1[i]}});
+      tree_any[0][i] = lookup_match_s1[i];
+      tree_pick[0][i].index = RANGE_IDX_W'(i);
+      tree_pick[0][i].stage = lookup_tlb_key_s1.stage;
+      tree_pick[0][i].offset = entry[i].offset;
+      tree_pick[0][i].perm_s1 = entry[i].perm_s1 & PERM_S1_KEPT;
+      tree_pick[0][i].perm_g = entry[i].perm_g & PERM_G_KEPT;
     end
-    lookup_pick_s1.index = encode(lookup_select_s1);
-    lookup_pick_s1.stage = lookup_tlb_key_s1.stage;
+    for (int level = 1; level <= TREE_LEVELS; level++) begin
+      for (int k = 0; k < (RANGE_ENTRIES >> level); k++) begin
+        tree_any[level][k] = tree_any[level-1][2*k] || tree_any[level-1][2*k+1];
+        tree_pick[level][k] = tree_any[level-1][2*k] ? tree_pick[level-1][2*k] :
+            tree_pick[level-1][2*k+1];
+      end
+    end
   end
+
+  /* verilator lint_on WIDTHCONCAT */
+
+  assign lookup_pick_s1 = tree_pick[TREE_LEVELS][0];
 
   // Stage 2 offset add
   logic         lookup_hit_s2_q;

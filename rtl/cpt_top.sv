@@ -81,114 +81,115 @@ module cpt_top
     output logic irq
 );
 
-  logic                                        core_rst_n;
-  logic                                        link_rst_n;
+  logic                                             core_rst_n;
+  logic                                             link_rst_n;
 
   // Front end and context
-  snapshot_t                                   lookup_snapshot;
-  logic                                        lookup_snapshot_load;
-  logic                                        lookup_tlb_valid_s1;
-  lookup_key_t                                 lookup_tlb_key_s1;
-  logic         [       PN_W-1:0]              lookup_tlb_page_s2;
-  logic                                        sd_lookup_key_load;
-  logic         [       PN_W-1:0]              sd_lookup_key_page;
-  logic                                        ptlb_lookup_hit_s2;
-  hit_t                                        ptlb_lookup_hit_data_s2;
-  logic                                        ptlb_lookup_block;
-  logic                                        rtlb_lookup_hit_s2;
-  hit_t                                        rtlb_lookup_hit_data_s2;
-  logic                                        lookup_sd_idle;
-  logic         [  NUM_SLOTS-1:0]              lookup_sd_resp_pending;
-  logic                                        sd_lookup_hold;
+  snapshot_t                                        lookup_snapshot;
+  logic                                             lookup_snapshot_load;
+  logic                                             lookup_tlb_valid_s1;
+  lookup_key_t                                      lookup_tlb_key_s1;
+  logic         [            PN_W-1:0]              lookup_tlb_page_s2;
+  logic         [RANGE_KEY_COPIES-1:0][   PN_W-1:0] lookup_rtlb_page_s1;
+  logic                                             sd_lookup_key_load;
+  logic         [            PN_W-1:0]              sd_lookup_key_page;
+  logic                                             ptlb_lookup_hit_s2;
+  hit_t                                             ptlb_lookup_hit_data_s2;
+  logic                                             ptlb_lookup_block;
+  logic                                             rtlb_lookup_hit_s2;
+  hit_t                                             rtlb_lookup_hit_data_s2;
+  logic                                             lookup_sd_idle;
+  logic         [       NUM_SLOTS-1:0]              lookup_sd_resp_pending;
+  logic                                             sd_lookup_hold;
 
-  logic         [            1:0]              ctx_cur_valid;
-  logic         [            1:0][  CTX_W-1:0] ctx_cur_idx;
-  logic         [            1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
-  logic                                        ptlb_ctx_alloc_valid;
-  logic                                        ptlb_ctx_alloc_virt;
-  logic         [     ASID_W-1:0]              ptlb_ctx_alloc_asid;
-  logic         [     VMID_W-1:0]              ptlb_ctx_alloc_vmid;
-  logic         [      CTX_W-1:0]              ctx_alloc_idx;
-  logic                                        ctx_evict_valid;
-  logic         [      CTX_W-1:0]              ctx_evict_idx;
-  cmd_t                                        sd_ctx_cmd;
-  logic         [    NUM_CTX-1:0]              ctx_sd_match;
-  logic         [    NUM_CTX-1:0]              ctx_sd_vm_match;
+  logic         [                 1:0]              ctx_cur_valid;
+  logic         [                 1:0][  CTX_W-1:0] ctx_cur_idx;
+  logic         [                 1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
+  logic                                             ptlb_ctx_alloc_valid;
+  logic                                             ptlb_ctx_alloc_virt;
+  logic         [          ASID_W-1:0]              ptlb_ctx_alloc_asid;
+  logic         [          VMID_W-1:0]              ptlb_ctx_alloc_vmid;
+  logic         [           CTX_W-1:0]              ctx_alloc_idx;
+  logic                                             ctx_evict_valid;
+  logic         [           CTX_W-1:0]              ctx_evict_idx;
+  cmd_t                                             sd_ctx_cmd;
+  logic         [         NUM_CTX-1:0]              ctx_sd_match;
+  logic         [         NUM_CTX-1:0]              ctx_sd_vm_match;
 
   // Walker
-  logic                                        lookup_walker_req_valid;
-  logic                                        walker_lookup_req_ready;
-  walk_req_t                                   lookup_walker_req;
-  logic                                        walker_lookup_ans_valid;
-  logic         [  NUM_SLOTS-1:0]              walker_lookup_ans_slots;
-  walk_result_t                                walker_lookup_ans;
-  logic                                        walker_lookup_idle;
-  logic                                        walker_ptlb_fill_valid;
-  logic                                        ptlb_walker_fill_ready;
-  fill_t                                       walker_ptlb_fill;
-  logic                                        sd_walker_bump;
-  cmd_t                                        sd_walker_cmd;
-  logic                                        walker_rwalk_trigger_valid;
-  fill_t                                       walker_rwalk_trigger;
+  logic                                             lookup_walker_req_valid;
+  logic                                             walker_lookup_req_ready;
+  walk_req_t                                        lookup_walker_req;
+  logic                                             walker_lookup_ans_valid;
+  logic         [       NUM_SLOTS-1:0]              walker_lookup_ans_slots;
+  walk_result_t                                     walker_lookup_ans;
+  logic                                             walker_lookup_idle;
+  logic                                             walker_ptlb_fill_valid;
+  logic                                             ptlb_walker_fill_ready;
+  fill_t                                            walker_ptlb_fill;
+  logic                                             sd_walker_bump;
+  cmd_t                                             sd_walker_cmd;
+  logic                                             walker_rwalk_trigger_valid;
+  fill_t                                            walker_rwalk_trigger;
 
   // Shootdown engine
-  logic                                        sd_walker_wc_inv_valid;
-  logic         [    NUM_CTX-1:0]              sd_walker_wc_inv_ctx;
-  logic                                        sd_rtlb_inv_valid;
-  cmd_t                                        sd_rtlb_inv_cmd;
-  logic         [    NUM_CTX-1:0]              sd_rtlb_ctx_match;
-  logic         [    NUM_CTX-1:0]              sd_rtlb_ctx_vm_match;
-  logic                                        rtlb_sd_inv_done;
-  logic                                        ring_sd_cmd_valid;
-  logic                                        sd_ring_cmd_ready;
-  cmd_t                                        ring_sd_cmd;
-  logic                                        sd_ring_done;
+  logic                                             sd_walker_wc_inv_valid;
+  logic         [         NUM_CTX-1:0]              sd_walker_wc_inv_ctx;
+  logic                                             sd_rtlb_inv_valid;
+  cmd_t                                             sd_rtlb_inv_cmd;
+  logic         [         NUM_CTX-1:0]              sd_rtlb_ctx_match;
+  logic         [         NUM_CTX-1:0]              sd_rtlb_ctx_vm_match;
+  logic                                             rtlb_sd_inv_done;
+  logic                                             ring_sd_cmd_valid;
+  logic                                             sd_ring_cmd_ready;
+  cmd_t                                             ring_sd_cmd;
+  logic                                             sd_ring_done;
 
   // Ring node and registers
-  logic                                        regs_ring_push_valid;
-  logic                                        ring_regs_push_ready;
-  cmd_t                                        regs_ring_push_cmd;
-  logic         [      SEQ_W-1:0]              regs_ring_push_seq;
-  logic         [RING_TIME_W-1:0]              regs_ring_timeout;
-  logic                                        ring_regs_retire_valid;
-  logic         [      SEQ_W-1:0]              ring_regs_retire_seq;
-  logic                                        ring_regs_retire_failed;
-  logic         [            2:0]              ring_regs_queue_count;
-  logic                                        ring_regs_in_flight;
-  logic                                        ring_regs_purging;
-  logic         [            1:0]              ring_regs_error;
-  logic         [            2:0]              rwalk_regs_error;
+  logic                                             regs_ring_push_valid;
+  logic                                             ring_regs_push_ready;
+  cmd_t                                             regs_ring_push_cmd;
+  logic         [           SEQ_W-1:0]              regs_ring_push_seq;
+  logic         [     RING_TIME_W-1:0]              regs_ring_timeout;
+  logic                                             ring_regs_retire_valid;
+  logic         [           SEQ_W-1:0]              ring_regs_retire_seq;
+  logic                                             ring_regs_retire_failed;
+  logic         [                 2:0]              ring_regs_queue_count;
+  logic                                             ring_regs_in_flight;
+  logic                                             ring_regs_purging;
+  logic         [                 1:0]              ring_regs_error;
+  logic         [                 2:0]              rwalk_regs_error;
 
   // Range TLB fill
-  logic                                        rwalk_rtlb_fill_valid;
-  logic                                        rtlb_rwalk_fill_ready;
-  range_entry_t                                rwalk_rtlb_fill;
+  logic                                             rwalk_rtlb_fill_valid;
+  logic                                             rtlb_rwalk_fill_ready;
+  range_entry_t                                     rwalk_rtlb_fill;
 
   // Page TLB invalidation
-  logic                                        sd_ptlb_inv_valid;
-  logic                                        ptlb_sd_inv_ready;
-  ptlb_inv_t                                   sd_ptlb_inv;
-  logic                                        ptlb_sd_inv_done;
-  logic                                        ptlb_sd_split_possible;
+  logic                                             sd_ptlb_inv_valid;
+  logic                                             ptlb_sd_inv_ready;
+  ptlb_inv_t                                        sd_ptlb_inv;
+  logic                                             ptlb_sd_inv_done;
+  logic                                             ptlb_sd_split_possible;
 
   // AXI master users
-  logic                                        walker_axi_req_valid;
-  logic                                        axi_walker_req_ready;
-  logic         [     WALK_W-1:0]              walker_axi_req_walk;
-  logic         [       PA_W-1:0]              walker_axi_req_addr;
-  logic                                        axi_walker_resp_valid;
-  logic         [     WALK_W-1:0]              axi_walker_resp_walk;
-  logic         [ AXI_DATA_W-1:0]              axi_walker_resp_data;
-  logic                                        axi_walker_resp_err;
-  logic         [  NUM_WALKS-1:0]              walker_axi_active;
-  logic                                        rwalk_axi_req_valid;
-  logic                                        axi_rwalk_req_ready;
-  logic         [       PA_W-1:0]              rwalk_axi_req_addr;
-  logic                                        axi_rwalk_beat_valid;
-  logic         [ AXI_DATA_W-1:0]              axi_rwalk_beat_data;
-  logic                                        axi_rwalk_beat_last;
-  logic                                        axi_rwalk_beat_err;
-  logic                                        rwalk_lookup_idle;
+  logic                                             walker_axi_req_valid;
+  logic                                             axi_walker_req_ready;
+  logic         [          WALK_W-1:0]              walker_axi_req_walk;
+  logic         [            PA_W-1:0]              walker_axi_req_addr;
+  logic                                             axi_walker_resp_valid;
+  logic         [          WALK_W-1:0]              axi_walker_resp_walk;
+  logic         [      AXI_DATA_W-1:0]              axi_walker_resp_data;
+  logic                                             axi_walker_resp_err;
+  logic         [       NUM_WALKS-1:0]              walker_axi_active;
+  logic                                             rwalk_axi_req_valid;
+  logic                                             axi_rwalk_req_ready;
+  logic         [            PA_W-1:0]              rwalk_axi_req_addr;
+  logic                                             axi_rwalk_beat_valid;
+  logic         [      AXI_DATA_W-1:0]              axi_rwalk_beat_data;
+  logic                                             axi_rwalk_beat_last;
+  logic                                             axi_rwalk_beat_err;
+  logic                                             rwalk_lookup_idle;
 
   // Resets
   cpt_reset_sync u_core_reset (
@@ -221,6 +222,7 @@ module cpt_top
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
       .lookup_tlb_page_s2     (lookup_tlb_page_s2),
+      .lookup_rtlb_page_s1    (lookup_rtlb_page_s1),
       .ptlb_lookup_hit_s2     (ptlb_lookup_hit_s2),
       .ptlb_lookup_hit_data_s2(ptlb_lookup_hit_data_s2),
       .ptlb_lookup_block      (ptlb_lookup_block),
@@ -369,6 +371,7 @@ module cpt_top
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
       .lookup_tlb_page_s2     (lookup_tlb_page_s2),
+      .lookup_rtlb_page_s1    (lookup_rtlb_page_s1),
       .ctx_cur_valid          (ctx_cur_valid),
       .ctx_cur_idx            (ctx_cur_idx),
       .ctx_cur_vm_mask        (ctx_cur_vm_mask),

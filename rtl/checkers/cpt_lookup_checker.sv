@@ -47,6 +47,12 @@ module cpt_lookup_checker
     input logic [NUM_SLOTS-1:0]                lookup_sd_resp_pending,
     input logic                                sd_lookup_key_load,
 
+    input logic [RANGE_KEY_COPIES-1:0][PN_W-1:0] lookup_rtlb_page_s1,
+    // Only the key page is checked against its copies
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lookup_key_t lookup_tlb_key_s1,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Only the leaf bits of the hit and of the walk answer are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                         tlb_valid_s2_q,
@@ -376,6 +382,12 @@ module cpt_lookup_checker
       $past(ctx_in)
   ))
   else note_failure("a_accept_context");
+
+  // Range TLB key copies
+  a_rtlb_page_copies :
+  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      lookup_rtlb_page_s1 === {RANGE_KEY_COPIES{lookup_tlb_key_s1.page}})
+  else note_failure("a_rtlb_page_copies");
 
 endmodule
 

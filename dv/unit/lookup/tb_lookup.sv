@@ -24,51 +24,52 @@ module tb_lookup;
   always #5 clk = ~clk;
 
   // Front end ports
-  logic         [NUM_PORTS-1:0]              l1_req_valid;
-  logic         [NUM_PORTS-1:0]              l1_req_ready;
-  l1_req_t      [NUM_PORTS-1:0]              l1_req;
-  logic         [NUM_PORTS-1:0]              l1_resp_valid;
-  logic         [NUM_PORTS-1:0]              l1_resp_ready;
-  l1_resp_t     [NUM_PORTS-1:0]              l1_resp;
-  context_t                                  ctx_in;
-  snapshot_t                                 lookup_snapshot;
-  logic                                      lookup_snapshot_load;
-  logic                                      walker_lookup_idle;
-  logic                                      rwalk_lookup_idle;
-  logic                                      lookup_tlb_valid_s1;
-  lookup_key_t                               lookup_tlb_key_s1;
-  logic [PN_W-1:0] lookup_tlb_page_s2;
-  logic                                      ptlb_lookup_hit_s2;
-  hit_t                                      ptlb_lookup_hit_data_s2;
-  logic                                      ptlb_lookup_block;
-  logic                                      rtlb_lookup_hit_s2;
-  hit_t                                      rtlb_lookup_hit_data_s2;
-  logic                                      lookup_walker_req_valid;
-  logic                                      walker_lookup_req_ready;
-  walk_req_t                                 lookup_walker_req;
-  logic                                      walker_lookup_ans_valid;
-  logic         [NUM_SLOTS-1:0]              walker_lookup_ans_slots;
-  walk_result_t                              walker_lookup_ans;
-  logic                                      sd_lookup_hold;
-  logic                                      sd_lookup_key_load;
-  logic      [                   PN_W-1:0]  sd_lookup_key_page;
-  logic                                      lookup_sd_idle;
-  logic         [NUM_SLOTS-1:0]              lookup_sd_resp_pending;
+  logic         [       NUM_PORTS-1:0]              l1_req_valid;
+  logic         [       NUM_PORTS-1:0]              l1_req_ready;
+  l1_req_t      [       NUM_PORTS-1:0]              l1_req;
+  logic         [       NUM_PORTS-1:0]              l1_resp_valid;
+  logic         [       NUM_PORTS-1:0]              l1_resp_ready;
+  l1_resp_t     [       NUM_PORTS-1:0]              l1_resp;
+  context_t                                         ctx_in;
+  snapshot_t                                        lookup_snapshot;
+  logic                                             lookup_snapshot_load;
+  logic                                             walker_lookup_idle;
+  logic                                             rwalk_lookup_idle;
+  logic                                             lookup_tlb_valid_s1;
+  lookup_key_t                                      lookup_tlb_key_s1;
+  logic         [            PN_W-1:0]              lookup_tlb_page_s2;
+  logic         [RANGE_KEY_COPIES-1:0][   PN_W-1:0] lookup_rtlb_page_s1;
+  logic                                             ptlb_lookup_hit_s2;
+  hit_t                                             ptlb_lookup_hit_data_s2;
+  logic                                             ptlb_lookup_block;
+  logic                                             rtlb_lookup_hit_s2;
+  hit_t                                             rtlb_lookup_hit_data_s2;
+  logic                                             lookup_walker_req_valid;
+  logic                                             walker_lookup_req_ready;
+  walk_req_t                                        lookup_walker_req;
+  logic                                             walker_lookup_ans_valid;
+  logic         [       NUM_SLOTS-1:0]              walker_lookup_ans_slots;
+  walk_result_t                                     walker_lookup_ans;
+  logic                                             sd_lookup_hold;
+  logic                                             sd_lookup_key_load;
+  logic         [            PN_W-1:0]              sd_lookup_key_page;
+  logic                                             lookup_sd_idle;
+  logic         [       NUM_SLOTS-1:0]              lookup_sd_resp_pending;
 
   // Context table ports
-  logic                                      alloc_valid;
-  logic                                      alloc_virt;
-  logic         [   ASID_W-1:0]              alloc_asid;
-  logic         [   VMID_W-1:0]              alloc_vmid;
-  logic         [    CTX_W-1:0]              ctx_alloc_idx;
-  logic                                      ctx_evict_valid;
-  logic         [    CTX_W-1:0]              ctx_evict_idx;
-  logic         [          1:0]              ctx_cur_valid;
-  logic         [          1:0][  CTX_W-1:0] ctx_cur_idx;
-  logic         [          1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
-  cmd_t                                      sd_ctx_cmd;
-  logic         [  NUM_CTX-1:0]              ctx_sd_match;
-  logic         [  NUM_CTX-1:0]              ctx_sd_vm_match;
+  logic                                             alloc_valid;
+  logic                                             alloc_virt;
+  logic         [          ASID_W-1:0]              alloc_asid;
+  logic         [          VMID_W-1:0]              alloc_vmid;
+  logic         [           CTX_W-1:0]              ctx_alloc_idx;
+  logic                                             ctx_evict_valid;
+  logic         [           CTX_W-1:0]              ctx_evict_idx;
+  logic         [                 1:0]              ctx_cur_valid;
+  logic         [                 1:0][  CTX_W-1:0] ctx_cur_idx;
+  logic         [                 1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
+  cmd_t                                             sd_ctx_cmd;
+  logic         [         NUM_CTX-1:0]              ctx_sd_match;
+  logic         [         NUM_CTX-1:0]              ctx_sd_vm_match;
 
   cpt_lookup u_lookup (
       .clk                    (clk),
@@ -87,6 +88,7 @@ module tb_lookup;
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
       .lookup_tlb_page_s2     (lookup_tlb_page_s2),
+      .lookup_rtlb_page_s1    (lookup_rtlb_page_s1),
       .ptlb_lookup_hit_s2     (ptlb_lookup_hit_s2),
       .ptlb_lookup_hit_data_s2(ptlb_lookup_hit_data_s2),
       .ptlb_lookup_block      (ptlb_lookup_block),
@@ -360,9 +362,18 @@ module tb_lookup;
     if (tlb_mode == TLB_ALL_HIT) begin
       range_hit = 0;
       page_hit = 1;
-      page_data.perm_s1 = key.stage == STAGE_G ? '0 : '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1};
+      page_data.perm_s1 = key.stage == STAGE_G ? '0 : '{
+          d: 1,
+          a: 1,
+          g: 0,
+          u: 1,
+          x: 1,
+          w: 1,
+          r: 1
+      };
       page_data.perm_g = key.stage inside {STAGE_G, STAGE_VSG} ?
-          '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1} : '0;
+      '{d: 1, a: 1, g: 0, u: 1, x: 1, w: 1, r: 1}
+      : '0;
     end else if (tlb_mode == TLB_ALL_MISS) begin
       range_hit = 0;
       page_hit  = 0;
@@ -766,7 +777,9 @@ module tb_lookup;
       end
       if (outstanding() == NUM_SLOTS) count_slots_full++;
       if (l1_req_valid == '1 && open && !blocked[0] && !blocked[1]) count_both_valid++;
-      if (snapshot_valid_model && model_read(ctx_prev) != snapshot_model && outstanding() != 0) begin
+      if (snapshot_valid_model && model_read(
+              ctx_prev
+          ) != snapshot_model && outstanding() != 0) begin
         count_context_wait++;
       end
       if (l1_req_valid != '0 && (sd_lookup_hold || ptlb_lookup_block)) count_held++;
@@ -1139,8 +1152,11 @@ module tb_lookup;
 
       // Snapshot model. A load takes ctx of its own cycle.
       if (lookup_snapshot_load && model_read(ctx_in) != model_read(ctx_prev)) count_load_change++;
-      if (snapshot_valid_model && model_read(ctx_prev) != snapshot_model &&
-          model_read(ctx_in) == snapshot_model) begin
+      if (snapshot_valid_model && model_read(
+              ctx_prev
+          ) != snapshot_model && model_read(
+              ctx_in
+          ) == snapshot_model) begin
         if (lookup_snapshot_load) count_revert_load++;
         else count_revert_wait++;
       end
@@ -1227,11 +1243,11 @@ module tb_lookup;
         bit virt;
         logic [ASID_W+VMID_W:0] key;
         virt = chance(50);
-        key = current_key(virt);
+        key  = current_key(virt);
         alloc_valid <= chance(alloc_rate) && !lookup_snapshot_load;
-        alloc_virt <= virt;
-        alloc_asid <= key[ASID_W+VMID_W-1:VMID_W];
-        alloc_vmid <= key[VMID_W-1:0];
+        alloc_virt  <= virt;
+        alloc_asid  <= key[ASID_W+VMID_W-1:VMID_W];
+        alloc_vmid  <= key[VMID_W-1:0];
       end
       begin
         cmd_t command;
@@ -1337,7 +1353,9 @@ module tb_lookup;
     waited   = 0;
     @(negedge clk);
     @(negedge clk);
-    while (!(snapshot_valid_model && snapshot_model == model_read(level)) && waited < 2000) begin
+    while (!(snapshot_valid_model && snapshot_model == model_read(
+        level
+    )) && waited < 2000) begin
       @(negedge clk);
       waited++;
     end

@@ -19,27 +19,28 @@ module tb_range_tlb;
   localparam logic [CTX_W-1:0] CTX_V = 3'd2;
   localparam logic [CTX_W-1:0] CTX_V_OTHER_VMID = 3'd4;
 
-  logic                                    clk;
-  logic                                    rst_n;
+  logic                                             clk;
+  logic                                             rst_n;
 
-  logic                                    lookup_tlb_valid_s1;
-  lookup_key_t                             lookup_tlb_key_s1;
-  logic         [       PN_W-1:0]           lookup_tlb_page_s2;
-  logic         [        1:0]              ctx_cur_valid;
-  logic         [        1:0][  CTX_W-1:0] ctx_cur_idx;
-  logic         [        1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
-  logic                                    rtlb_lookup_hit_s2;
-  hit_t                                    rtlb_lookup_hit_data_s2;
-  logic                                    rwalk_rtlb_fill_valid;
-  logic                                    rtlb_rwalk_fill_ready;
-  range_entry_t                            rwalk_rtlb_fill;
-  logic                                    ctx_evict_valid;
-  logic         [  CTX_W-1:0]              ctx_evict_idx;
-  logic                                    sd_rtlb_inv_valid;
-  cmd_t                                    sd_rtlb_inv_cmd;
-  logic         [NUM_CTX-1:0]              sd_rtlb_ctx_match;
-  logic         [NUM_CTX-1:0]              sd_rtlb_ctx_vm_match;
-  logic                                    rtlb_sd_inv_done;
+  logic                                             lookup_tlb_valid_s1;
+  lookup_key_t                                      lookup_tlb_key_s1;
+  logic         [            PN_W-1:0]              lookup_tlb_page_s2;
+  logic         [RANGE_KEY_COPIES-1:0][   PN_W-1:0] lookup_rtlb_page_s1;
+  logic         [                 1:0]              ctx_cur_valid;
+  logic         [                 1:0][  CTX_W-1:0] ctx_cur_idx;
+  logic         [                 1:0][NUM_CTX-1:0] ctx_cur_vm_mask;
+  logic                                             rtlb_lookup_hit_s2;
+  hit_t                                             rtlb_lookup_hit_data_s2;
+  logic                                             rwalk_rtlb_fill_valid;
+  logic                                             rtlb_rwalk_fill_ready;
+  range_entry_t                                     rwalk_rtlb_fill;
+  logic                                             ctx_evict_valid;
+  logic         [           CTX_W-1:0]              ctx_evict_idx;
+  logic                                             sd_rtlb_inv_valid;
+  cmd_t                                             sd_rtlb_inv_cmd;
+  logic         [         NUM_CTX-1:0]              sd_rtlb_ctx_match;
+  logic         [         NUM_CTX-1:0]              sd_rtlb_ctx_vm_match;
+  logic                                             rtlb_sd_inv_done;
 
   cpt_range_tlb dut (
       .clk                    (clk),
@@ -47,6 +48,7 @@ module tb_range_tlb;
       .lookup_tlb_valid_s1    (lookup_tlb_valid_s1),
       .lookup_tlb_key_s1      (lookup_tlb_key_s1),
       .lookup_tlb_page_s2     (lookup_tlb_page_s2),
+      .lookup_rtlb_page_s1    (lookup_rtlb_page_s1),
       .ctx_cur_valid          (ctx_cur_valid),
       .ctx_cur_idx            (ctx_cur_idx),
       .ctx_cur_vm_mask        (ctx_cur_vm_mask),
@@ -70,6 +72,9 @@ module tb_range_tlb;
   // The front end's stage-2 copy of the key page, a plain flop
   always @(posedge clk) lookup_tlb_page_s2 <= lookup_tlb_key_s1.page;
 
+  // The front end loads its key page copies with the key
+  assign lookup_rtlb_page_s1 = {RANGE_KEY_COPIES{lookup_tlb_key_s1.page}};
+
   // Checks and watchdog
   int unsigned cycle_count;
   int unsigned check_count;
@@ -92,31 +97,31 @@ module tb_range_tlb;
 
   // Reference model. The replacement tree keeps, per level and path prefix,
   // the half that was touched last, and the victim walks the other halves.
-  range_entry_t model_entry        [RANGE_ENTRIES];
-  logic         model_side         [  RANGE_IDX_W] [RANGE_ENTRIES];
-  logic         model_hit_s2;
-  int unsigned  model_index_s2;
-  hit_t         model_hit_data_s2;
-  logic         model_done;
-  logic         model_open;
-  logic         model_apply;
-  cmd_t         model_cmd;
-  logic [NUM_CTX-1:0] model_ctx_match;
-  logic [NUM_CTX-1:0] model_vm_match;
+  range_entry_t               model_entry            [RANGE_ENTRIES];
+  logic                       model_side             [  RANGE_IDX_W] [RANGE_ENTRIES];
+  logic                       model_hit_s2;
+  int unsigned                model_index_s2;
+  hit_t                       model_hit_data_s2;
+  logic                       model_done;
+  logic                       model_open;
+  logic                       model_apply;
+  cmd_t                       model_cmd;
+  logic         [NUM_CTX-1:0] model_ctx_match;
+  logic         [NUM_CTX-1:0] model_vm_match;
 
   // Events that the random phase must reach
-  int unsigned  count_hit;
-  int unsigned  count_multi_hit;
-  int unsigned  count_fill_on_hit;
-  int unsigned  count_fill_replace;
-  int unsigned  count_top_hit;
-  int unsigned  count_high_page;
-  int unsigned  count_evict_clear;
-  int unsigned  count_evict_fill;
-  int unsigned  count_fill_refused;
-  int unsigned  count_fill_in_reset;
-  int unsigned  count_fill_after_reset;
-  int unsigned  count_sd_clear     [            8];
+  int unsigned                count_hit;
+  int unsigned                count_multi_hit;
+  int unsigned                count_fill_on_hit;
+  int unsigned                count_fill_replace;
+  int unsigned                count_top_hit;
+  int unsigned                count_high_page;
+  int unsigned                count_evict_clear;
+  int unsigned                count_evict_fill;
+  int unsigned                count_fill_refused;
+  int unsigned                count_fill_in_reset;
+  int unsigned                count_fill_after_reset;
+  int unsigned                count_sd_clear         [            8];
 
   function automatic void model_reset();
     for (int i = 0; i < RANGE_ENTRIES; i++) begin
@@ -229,7 +234,8 @@ module tb_range_tlb;
 
     // The shootdown owns the key register: last page, then first page
     if (sd_rtlb_inv_valid) begin
-      check(lookup_tlb_key_s1.page === sd_rtlb_inv_cmd.last_page, "testbench: last page in the key");
+      check(lookup_tlb_key_s1.page === sd_rtlb_inv_cmd.last_page,
+            "testbench: last page in the key");
     end
     if (model_apply) begin
       check(lookup_tlb_key_s1.page === model_cmd.first_page, "testbench: first page in the key");
@@ -665,7 +671,7 @@ module tb_range_tlb;
     #1;
     check(rtlb_rwalk_fill_ready === 1'b0, "fill refused in the compare cycle");
     tick();
-    rwalk_rtlb_fill_valid = 1'b1;
+    rwalk_rtlb_fill_valid  = 1'b1;
     lookup_tlb_key_s1.page = sd_rtlb_inv_cmd.first_page;
     #1;
     check(rtlb_rwalk_fill_ready === 1'b0, "fill refused in the apply cycle");
@@ -692,7 +698,7 @@ module tb_range_tlb;
   // A fill held through a reset is taken only in the second cycle after it,
   // and a lookup in the first cycle misses
   task automatic test_fill_across_reset();
-    int unsigned slot;
+    int unsigned  slot;
     range_entry_t entry;
     flush();
     fill_s(36'h100, 36'h1ff, 44'h5000, slot);

@@ -6,9 +6,9 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The clock is not met before layout, by 4.7 ps. ``make synth`` (slow corner, RVT, 37,031 cells) reports two endpoints that miss 1,739 ps in its static report without buffering: the page walker's start pick (``start_replay_q``, -4.7 ps), reached from the read return through the walk-state update, and one bit of the 1 GiB array's stage-2 hit register (-0.4 ps), reached from the context table's recompute flag. Three rounds of fixes are in (walk-cache fills and the stage-1 probe page registered, the last-page sum split over the APB phases, the lookup's slot classes decoded in flops and the ring receive buffer's head header in a register of its own). They took the figure from -43.0 ps on 131 endpoints to -4.7 ps on two, but each round moved other paths by tens of picoseconds, because synthesis trades area for the slack it sees across the block. Working out the walker's start pick for both outcomes of the event (restart or not) and choosing at the end would take the first path apart, and was not done. The routed layout of ``make pnr`` on the same design meets the clock at both corners, with 60.5 ps of setup slack at WC (README).
-- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``), though the flat block (37,031) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,698 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,294 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,822 against 2,700 (the stage-1 cache meets its share at 2,603): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,615 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 714 against 700.
-- The range TLB is the largest unit (9,419 cells kept). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key register, comparators, select) has little margin and moves between runs.
+- The clock before layout is met with little margin. ``make synth`` (slow corner, RVT, 37,300 cells) gives +6.4 ps and no failing endpoint, on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree. Each change to the RTL moves that report by tens of picoseconds, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered. The walker's start pick (now +80.5 ps) and the 1 GiB array's path from the context table were fixed first, which left the range TLB at -44.6 ps on 59 endpoints. Four copies of the key page and a select tree took it to +6.4 ps after eight other variants (two and eight copies, split compares, an encoded index) missed by 19 to 55 ps. The routed layout of ``make pnr`` meets the clock at both corners (README).
+- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``, measured before the range TLB's key copies and select tree), though the flat block (37,300) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,715 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,290 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,810 against 2,700 (the stage-1 cache meets its share at 2,619): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,617 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 711 against 700.
+- The range TLB is the largest unit (9,582 cells kept, before the key copies and select tree). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key page copies, comparators, select tree) has the block's least margin before layout and moves between runs.
 
 Features and checks not done
 ----------------------------
@@ -32,17 +32,15 @@ Weaknesses found by review and tests
 - The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each on an idle machine, which is most of the time of ``make test``. On a machine loaded by other work the top-level build once passed 1,800 s and every top-level Verilator run was reported as failed without running, so the build limit is now 3,600 s (``BUILD_LIMIT`` in the Makefile).
 - With eight misses at once and G 4 KiB pages, the per-level walk caches give 5.94 reads per nested walk against 5.09 for the former unified cache (``nested_targets_concurrent``, review finding WC-3), because four walks in step can push the hot G level-1 pointer out of its four-entry group. A fill that becomes visible one cycle late can cost a walk in the same 2 MiB region 2 to 5 reads (WC-4). Both stay within the target of 8.
 - The walk-cache unit testbench's model follows the G-stage layout only. The stage-1 layout is checked by its bound checker and the hit-level counts.
-- ``cpt_lookup.sv`` has about 680 lines of logic, past the house limit of about 600, and was not split.
-- Several RTL files differ from Verible's default format in a few lines (among them ``cpt_top.sv``, ``cpt_pkg.sv`` and, in the persist-ordering controller, the epoch unit, the slot table and their checkers).
+- The context table now allocates a missing current context one cycle after a snapshot's recompute, from registered masks, to keep the recompute off the 1 GiB array's path. A request accepted in the recompute cycle cannot hit an entry of its own context, and no fill can be written in that cycle, which ``a_recompute_no_fill`` asserts in every test. The lookup unit testbench no longer drives a fill in that cycle, because the top level cannot. This change was not given a design review of its own, and the review finding FE-2 still lists an allocation in the recompute cycle among the cases it checked, which can no longer happen.
 
 Persist-ordering controller
 ---------------------------
 
-- The cell budget is missed. ``make synth-persist`` gives 12,490 standard cells without the three register-file macros against 12,000, with the worst setup slack at +16.6 ps. The kept run (``make synth-persist PERSIST_KEEP=1``, 12,999 in all) gives the slot table 4,018, the egress 3,951, the epoch unit 1,837, the registers 1,804 and the ingress 1,352. Two rounds of cuts are in: the slot table's age order in one bit per pair of slots, its short record and a same-ID wait slot in place of the dependency matrix, and the egress's W output queue of beat addresses in place of 149-bit data. What is left is mostly the 16 records of 84 bits with their 16-way select, the 32-entry tracker queue with its four searches, and the register block's 540 flops. A tracker free list in place of the closing-up queue and a cheaper ingress window compare were not tried.
-- The timing margin before layout is thin and moves between runs. The flat worst path (the epoch unit's discard mask from D and E) was -26.5 ps before it was split over E and E + 1 and is +16.6 ps now. A kept run once showed the slot table's pick into the egress 9.9 ps short, and another run of similar RTL +50.6 ps. The routed layout of ``make pnr-persist`` on the same design meets the clock at both corners, with 94.9 ps of setup slack at WC (README).
-- ``make coverage`` does not run the controller's tests, so its RTL has no line or branch coverage figure.
+- The cell budget is met with little margin. ``make synth-persist`` gives 11,979 standard cells without the three register-file macros against 12,000, with a worst setup slack of +59.3 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
+- The kept run (``make synth-persist PERSIST_KEEP=1``) misses the clock by up to 15.4 ps from the slot table's registered pick into the trackers' first bits, which the flat run meets with +59.3 ps. Keeping the units apart gives up optimization across them, and the figure moves between runs. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 129.8 ps of setup slack at WC (README).
 - An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
-- The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The epoch unit's assumption that every persistent failure is of epoch D is checked in simulation only (``a_out_at_drained``).
+- The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The trackers report epoch D as the epoch of every write that owes its B, so the epoch checker's ``a_out_at_drained`` holds by construction. The real check is the egress checker's ``a_issue_at_drained`` (every persistent write is taken in epoch D) with the epoch checker's own count of owed writes, in simulation only.
 - The persist-order proof (``make formal``, job ``persist_order``) runs at four slots, two port entries and 4-bit counts from one reset. It covers persist order and the drained pointer, not per-ID order, data, tags or the register block. Per-ID order rests on the checkers' ``a_issue_id_order`` and ``a_id_wait_older`` in simulation.
 - The Murphi models are small (two IDs, two or three slots and trackers, one port entry and the drain's). The message model has no cycle timing, registers or reset, and the pipeline model leaves out hold, errors, the watchdog, local answers, ORDER barriers, DRAIN and multi-beat bursts (doc/models.rst). Neither checks the rate of PR-5, which only the ``targets`` test measures. The converse of the DURABLE status check is not made: an ERROR answered in hold leaves the sticky bits set, so a later DURABLE can report an error that its own epochs did not have.
 - The reference model does not check hold entry and watchdog expiry to the exact cycle. It accepts either outcome for writes within two cycles of hold entry and skips register and interrupt compares in the eight cycles before an expiry. STATUS, IRQ_STATUS, ERROR_LOG, the counters and ``irq`` are compared only after 32 quiet cycles, and the issue, answer and ready checks use loose bounds of 24 to 40 cycles, so small latency faults are caught only by the ``targets`` test, on an idle block.
@@ -52,4 +50,10 @@ Persist-ordering controller
 - The ASAP7 branch of the data-buffer wrapper is simulated only in the gate-level tests of ``make pnr-persist`` (the ``random`` test, seed 1, and the reset from X), on the synthesized netlist with our own register-file model ``dv/gate/fakeregfile_64x64.sv``. The macro's read output in cycles without a read, and on a read of the word written on the same edge, is not given in its Liberty file. The model gives X for both, and the egress uses read data only in the cycle after a read.
 - The top checker's ``a_buffer_read_written`` allows one repeat read of a beat position, for a W beat stalled by ``mem_wready``. ``a_mem_w_stable`` checks that the repeated data is the same.
 - Mutant M43 (the reset value of the upstream B payload) survives and is waived, because ``l2_b`` is constrained only while ``l2_bvalid`` is high.
-- The Verilator build of the controller's testbench fails to link its C model when BUILD is an absolute path outside the checkout.
+- The test ``pick_after_drain`` fails (design review PS-8). When every tracker is busy and the B that drains epoch D frees the only one, the next epoch's held write becomes eligible on the edge on which the egress can take again, and the younger registered pick goes first. The held write's ``mem_awvalid`` then comes after n+4, against the specification's figure, and it is passed once against the oldest-first rule. Holding back the take when an older slot has just become eligible would put the age search on the egress's take path.
+- A downstream B that arrives before its write's AW handshake (PT-3) is dropped as unexpected. Only the trackers checker's ``a_b_match`` and the top checker's ``a_unexpected_b_flagged`` cover it, because no test sends such a B.
+- The reference model does not see which barrier answer waits in the response register, which holds no queue entry, so it checks ``barrier_ready`` and STATUS.OPEN_BARRIERS against a lower and an upper count of the port entries held, one apart while answers are owed.
+- The reference model still starts hold in the first cycle after a watchdog expiry, where the specification now gives the second (as after a failing B). It accepts either outcome for writes near hold entry, but a barrier handshake in that one cycle would be judged against the wrong E. No run has reached that cycle.
+- The reference model takes either value of an IRQ_STATUS bit or an ERROR_LOG entry when a W1C clear comes up to four cycles after the event, because the specification gives no latency from an event to its bit or entry.
+- The issue-order check of rule 4 (oldest eligible write first) is on only in ``b_order_all_ids`` and ``issue_order_full_trackers``, where the downstream never stalls, and it allows a write eight cycles of eligibility before it flags a younger issue.
+- No test sends an unexpected B in the same cycle as a failing B, because the downstream port carries one B per cycle, and the memory model never sends one for an ID that has a forwarded write still in the block, apart from the directed case of a write held by its epoch.

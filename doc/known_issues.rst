@@ -32,7 +32,7 @@ Weaknesses found by review and tests
 - The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each on an idle machine, which is most of the time of ``make test``. On a machine loaded by other work the top-level build once passed 1,800 s and every top-level Verilator run was reported as failed without running, so the build limit is now 3,600 s (``BUILD_LIMIT`` in the Makefile).
 - With eight misses at once and G 4 KiB pages, the per-level walk caches give 5.94 reads per nested walk against 5.09 for the former unified cache (``nested_targets_concurrent``, review finding WC-3), because four walks in step can push the hot G level-1 pointer out of its four-entry group. A fill that becomes visible one cycle late can cost a walk in the same 2 MiB region 2 to 5 reads (WC-4). Both stay within the target of 8.
 - The walk-cache unit testbench's model follows the G-stage layout only. The stage-1 layout is checked by its bound checker and the hit-level counts.
-- The context table now allocates a missing current context one cycle after a snapshot's recompute, from registered masks, to keep the recompute off the 1 GiB array's path. A request accepted in the recompute cycle cannot hit an entry of its own context, and no fill can be written in that cycle, which ``a_recompute_no_fill`` asserts in every test. The lookup unit testbench no longer drives a fill in that cycle, because the top level cannot. This change was not given a design review of its own, and the review finding FE-2 still lists an allocation in the recompute cycle among the cases it checked, which can no longer happen.
+- The context table now allocates a missing current context one cycle after a snapshot's recompute, from registered masks, to keep the recompute off the 1 GiB array's path. A request accepted in the recompute cycle cannot hit an entry of its own context, and no fill can be written in that cycle, which ``a_recompute_no_fill`` asserts in every test. The lookup unit testbench no longer drives a fill in that cycle, because the top level cannot. This change, and the range TLB's four copies of the stage-1 key page with its select tree (compare and select still in stage 1, as DR-4 requires), were not given design reviews of their own, and the review finding FE-2 still lists an allocation in the recompute cycle among the cases it checked, which can no longer happen.
 
 Persist-ordering controller
 ---------------------------

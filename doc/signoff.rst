@@ -46,26 +46,27 @@ Persist-ordering controller
 ``rtl/cpt_persist_top.f``, the SDC ``syn/cpt_persist_top.sdc``, the macro
 named to the config (``PNR_MACROS``), the units used past 40,000 cells and the
 gate-level testbenches. The config, the hold-repair hook, the sign-off script
-and the report script are shared with the TLB. On today's RTL synthesis gives
-12,490 cells, so the controller is laid out whole. When its RTL changes, rerunning
+and the report script are shared with the TLB. Synthesis of the current RTL gives
+11,979 cells, so the controller is laid out whole. When its RTL changes, rerunning
 ``make pnr-persist`` redoes every step from synthesis on.
 
 The data buffer holds one 144-bit beat (128 data bits and 16 strobes) per
 slot position, 64 positions in all, split over three ``fakeregfile_64x64``
 macros of 64 bits each. The top 48 bits of the third macro are written as
 zero and never read. Each macro is 8.36 um by 28 um and is placed by the
-flow's macro placer with a 2 um halo. On today's RTL it put two of them on the
+flow's macro placer with a 2 um halo. On the earlier run it put two of them on the
 left edge of a die of about 88 um by 88 um and the third in the bottom right
 corner. The write mask of every macro is tied high, so the router places one
 tie cell per mask pin.
 
-In today's netlist the egress drives ``mem_w`` straight from the macros' read
+In the netlist the egress drives ``mem_w`` straight from the macros' read
 data, and the ingress writes ``l2_w`` straight into them, so both port budgets include a
 macro pin. The macros' clock-to-output of 218 ps and setup of 50 ps leave room
 for that inside the fifth of the period that the SDC gives the logic outside.
 
-Most of the growth from synthesis to layout (12,490 to 18,082 cells on
-today's RTL) is hold buffering. The resizer finds about 2,900 endpoints that
+Most of the growth from synthesis to layout (11,979 to 17,670 cells on the
+current RTL) is hold buffering. The buffer counts below were read on an earlier
+run of the flow, at 12,490 cells before layout. The resizer finds about 2,900 endpoints that
 miss hold after the clock tree and adds about 3,100 buffers, the hold-repair
 hook about 300 more and the repair after global routing about 240. The ports
 add to it, because an input arrives a fiftieth of the period after the clock

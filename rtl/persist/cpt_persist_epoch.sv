@@ -342,8 +342,10 @@ module cpt_persist_epoch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
-    end else if (fail_any || regs_epoch_resume) begin
-      hold_q <= fail_any || hold_stay;
+    end else begin
+      if (fail_any || regs_epoch_resume) begin
+        hold_q <= fail_any || hold_stay;
+      end
     end
   end
 

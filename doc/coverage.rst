@@ -60,11 +60,11 @@ File                                    Contents
 Results
 -------
 
-The figures below were measured by ``make coverage NPROC=2`` on commit
-7763aa4, with BUILD outside the checkout, in 12 builds and 111 runs. 110 runs
-passed, and the controller's ``answer_backpressure``, a known failure, failed
-as listed, so its data is left out. The later tests ``drain_meets_failure`` and
-``watchdog_meets_b`` were not part of this run.
+The figures below were measured by ``make coverage`` in a CI run (``bash .ci/run``)
+on a clean clone of the current design: 12 builds and 132 runs. Every run
+passed but the controller's ``pick_after_drain``, a known failure, which failed
+as listed, so its data is left out. All 38 cover points of the checkers were
+hit.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +74,11 @@ as listed, so its data is left out. The later tests ``drain_meets_failure`` and
      - Lines
      - Branches
    * - TLB (``rtl/*.sv``)
-     - 100.0% (590/590)
-     - 99.5% (650/653)
+     - 100.0% (596/596)
+     - 99.5% (662/665)
    * - Controller (``rtl/persist/*.sv``)
-     - 100.0% (190/190)
-     - 100.0% (262/262)
+     - 100.0% (196/196)
+     - 100.0% (270/270)
 
 The three TLB branches not taken are in ``cpt_range_walker.sv``, and 3 TLB
 branch points are excluded (see below). Every line and branch point of the
@@ -107,8 +107,11 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (21/21)
      - 100.0% (18/18)
    * - ``cpt_lookup.sv``
-     - 100.0% (80/80)
-     - 100.0% (80/80)
+     - 100.0% (32/32)
+     - 100.0% (34/34)
+   * - ``cpt_lookup_slots.sv``
+     - 100.0% (47/47)
+     - 100.0% (46/46)
    * - ``cpt_page_tlb.sv``
      - 100.0% (21/21)
      - 100.0% (27/27)
@@ -122,11 +125,11 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (9/9)
      - 100.0% (10/10)
    * - ``cpt_page_walker.sv``
-     - 100.0% (37/37)
-     - 100.0% (58/58)
+     - 100.0% (42/42)
+     - 100.0% (68/68)
    * - ``cpt_pkg.sv``
-     - - (0/0)
-     - - (0/0)
+     - no points
+     - no points
    * - ``cpt_plru_tree.sv``
      - 100.0% (7/7)
      - 100.0% (6/6)
@@ -140,8 +143,8 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (10/10)
      - 100.0% (20/20)
    * - ``cpt_range_tlb.sv``
-     - 100.0% (35/35)
-     - 100.0% (18/18)
+     - 100.0% (37/37)
+     - 100.0% (20/20)
    * - ``cpt_range_walker.sv``
      - 100.0% (70/70)
      - 95.8% (69/72)
@@ -161,8 +164,8 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (31/31)
      - 100.0% (50/50)
    * - ``cpt_top.sv``
-     - - (0/0)
-     - - (0/0)
+     - no points
+     - no points
    * - ``cpt_walk_cache.sv``
      - 100.0% (26/26)
      - 100.0% (26/26)
@@ -172,49 +175,33 @@ controller was reached, with no exclusion. The files of each block:
    * - ``cpt_walk_step.sv``
      - 100.0% (36/36)
      - 100.0% (34/34)
-   * - Total
-     - 100.0% (590/590)
-     - 99.5% (650/653)
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - File
-     - Lines
-     - Branches
    * - ``persist/cpt_persist_buffer.sv``
      - 100.0% (4/4)
      - 100.0% (4/4)
    * - ``persist/cpt_persist_egress.sv``
-     - 100.0% (35/35)
-     - 100.0% (70/70)
+     - 100.0% (9/9)
+     - 100.0% (36/36)
    * - ``persist/cpt_persist_epoch.sv``
-     - 100.0% (59/59)
-     - 100.0% (72/72)
+     - 100.0% (61/61)
+     - 100.0% (70/70)
    * - ``persist/cpt_persist_ingress.sv``
      - 100.0% (18/18)
      - 100.0% (14/14)
    * - ``persist/cpt_persist_pkg.sv``
-     - - (0/0)
-     - - (0/0)
+     - no points
+     - no points
    * - ``persist/cpt_persist_regs.sv``
-     - 100.0% (34/34)
-     - 100.0% (64/64)
+     - 100.0% (36/36)
+     - 100.0% (68/68)
    * - ``persist/cpt_persist_slots.sv``
      - 100.0% (40/40)
      - 100.0% (38/38)
    * - ``persist/cpt_persist_top.sv``
-     - - (0/0)
-     - - (0/0)
-   * - Total
-     - 100.0% (190/190)
-     - 100.0% (262/262)
-
-``cpt_pkg.sv``, ``cpt_top.sv``, ``cpt_persist_pkg.sv`` and
-``cpt_persist_top.sv`` have no points (see below). Most of the ``make
-coverage`` step is the Verilator translation of the top-level and ring
-testbenches.
+     - no points
+     - no points
+   * - ``persist/cpt_persist_trackers.sv``
+     - 100.0% (28/28)
+     - 100.0% (40/40)
 
 Exclusions
 ----------

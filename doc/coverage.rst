@@ -77,8 +77,8 @@ hit.
      - 100.0% (596/596)
      - 99.5% (662/665)
    * - Controller (``rtl/persist/*.sv``)
-     - 100.0% (196/196)
-     - 100.0% (270/270)
+     - 100.0% (195/195)
+     - 100.0% (272/272)
 
 The three TLB branches not taken are in ``cpt_range_walker.sv``, and 3 TLB
 branch points are excluded (see below). Every line and branch point of the
@@ -182,8 +182,8 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (9/9)
      - 100.0% (36/36)
    * - ``persist/cpt_persist_epoch.sv``
-     - 100.0% (61/61)
-     - 100.0% (70/70)
+     - 100.0% (60/60)
+     - 100.0% (72/72)
    * - ``persist/cpt_persist_ingress.sv``
      - 100.0% (18/18)
      - 100.0% (14/14)

@@ -106,7 +106,7 @@ Ports
    * - ``l1_inv_valid``
      - out
      - 1
-     - invalidate request to both L1 TLBs, held until both have acknowledged
+     - invalidate request to both L1 TLBs, held until both have acknowledged and low in the cycle after the second acknowledge, so the next high cycle is a new invalidate
    * - ``l1_inv``
      - out
      - 112
@@ -512,7 +512,7 @@ Per-node figures: a node completes a command within 300 cycles of starting it, w
 Registers
 ---------
 
-APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``pready`` high. A write to a read-only register, an access to an unmapped address, a push to a full queue and an unknown opcode answer PSLVERR and change nothing. Reserved bits read as zero.
+APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``pready`` high. A write to a read-only register, an access to an unmapped address (including any address with ``paddr[1:0]`` not zero), a push to a full queue and an unknown opcode answer PSLVERR and change nothing. Reserved bits read as zero.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -582,7 +582,7 @@ APB4, 32-bit, 12-bit address. Every access completes in its access phase with ``
      - STATUS
      - RO
      - 0
-     - [2:0] queue occupancy, [3] push refused (queue full or eight commands past COMPLETE_SEQ), [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ (the failed number while bit 6 is set, 0 otherwise)
+     - [2:0] queue occupancy (commands not yet started), [3] push refused (queue full or eight commands past COMPLETE_SEQ), [4] command in flight, [5] purge pending, [6] failure pending, [31:16] FAILED_SEQ (the failed number while bit 6 is set, 0 otherwise)
    * - 0x03C
      - FAIL_ACK
      - WO
@@ -658,7 +658,7 @@ A ring command starts from the head of the receive buffer when the engine is idl
 
 Fences use the engine whenever it is idle, whatever the ring holds, so a node whose downstream neighbour is held in reset still completes its own fences. When a fence and a ring or local command are both ready, they take turns.
 
-At most four commands of one node are outstanding on the ring at a time, and four more wait in the queue. TIMEOUT counts from the push. A command that times out in the queue is removed and never sent. One that times out on the ring keeps travelling, and its return is dropped because its sequence number is no longer outstanding. Commands of one initiator time out oldest first.
+At most four commands of one node are outstanding on the ring at a time, and four more wait in the queue. A command leaves the queue at the end of the cycle in which the engine starts it, and from then on it counts among the four outstanding. TIMEOUT counts from the push. A command that times out in the queue is removed and never sent. One that times out on the ring keeps travelling, and its return is dropped because its sequence number is no longer outstanding. Commands of one initiator time out oldest first.
 
 A receiver that sees a start flit in the middle of a command drops the partial command and sets ERROR bit 3. Page flits that arrive with no header are accepted and dropped. An opcode of 6 or 7 is applied as INV_ALL and sets ERROR bit 4.
 

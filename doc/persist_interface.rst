@@ -10,7 +10,7 @@ Clock and reset
 
 There is one clock, 575 MHz in ASAP7. ``rst_n`` is asynchronous and active low and goes through a two-flop synchronizer, so the block leaves reset two rising edges after ``rst_n`` is released.
 
-Reset clears every slot, tracker, count, epoch, barrier-queue entry and register. While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low (``l2_awready``, ``l2_wready``, ``l2_bvalid``, ``mem_awvalid``, ``mem_wvalid``, ``mem_bready``, ``barrier_ready``, ``barrier_resp_valid``), ``pready`` is low and ``irq`` is low. The first transfer after release is accepted normally on every port, and the registers hold their reset values, so the first write after reset is not persistent.
+Reset clears every slot, tracker, count, epoch, barrier-queue entry and register. While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low (``l2_awready``, ``l2_wready``, ``l2_bvalid``, ``mem_awvalid``, ``mem_wvalid``, ``mem_bready``, ``barrier_ready``, ``barrier_resp_valid``), ``pready`` is low and ``irq`` is low. The first transfer after release is accepted normally on every port, and the registers hold their reset values, so the first write after reset is not persistent. ``barrier_ready`` is driven from flops and rises one cycle after the other ready outputs.
 
 The block has no reset of its own links. The L2, the interconnect port, the barrier port and the APB master must be reset together with ``rst_n``, as AXI requires of both ends of an interface. Writes that were held in the block or outstanding downstream at that moment are lost without a B, together with the L2's own state.
 
@@ -288,7 +288,7 @@ Epochs and ordering
 
 The block keeps a current epoch E, 4 bits wide, that wraps, and every accepted write is stamped with E at its AW handshake. The epoch matters only for persistent writes. Every barrier accepted outside hold closes E, which becomes E + 1 at the end of the barrier's handshake cycle. A write whose AW handshake is in the same cycle as a barrier's handshake gets the old E, so it is ordered before the barrier. The barriers are ORDER and DURABLE requests on the barrier port and the DRAIN command. Eight port barriers and one drain can be open at once, so at most ten epochs are live and their numbers never alias.
 
-A persistent write is owed from its AW handshake until its downstream B handshake, or until it is discarded in hold or its watchdog expires, whichever comes first. The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. It moves past epoch D on the edge at which the last owed write of D gets its B while D differs from E, or one cycle after D is seen with no write owed while D differs from E. D never passes E, so the last B of the current epoch leaves D at E. An epoch's error flag is cleared as D moves past it, so an epoch number is clean when E reaches it again. After reset E and D are 0.
+A persistent write is owed from its AW handshake until its downstream B handshake, or until it is discarded in hold or its watchdog expires, whichever comes first. The drained pointer D is the oldest epoch that has persistent writes owed, or E when none are. D advances by at most one epoch per cycle. When the downstream B handshake of the last owed write of D is in cycle n while D differs from E, D has moved past it in n+2 (STATUS shows the new D from n+2). D also moves one cycle after it is seen with no write owed while it differs from E. D never passes E, so the last B of the current epoch leaves D at E. An epoch's error flag is cleared as D moves past it, so an epoch number is clean when E reaches it again. After reset E and D are 0.
 
 The issue rules:
 
@@ -329,12 +329,12 @@ In hold nothing waits on software:
 - A barrier accepted during hold is answered at once, ORDER with OK and DURABLE with ERROR, closes no epoch and takes no queue entry. A DRAIN written during hold completes at once with DRAIN_ERROR.
 - Writes that are not persistent flow as usual.
 
-ERROR answers given because of hold leave both sticky bits as they are, so the flags of the failed epochs reach the next DURABLE answer of each consumer after hold. Writing RESUME ends the hold. RESUME closes no epoch, and writes accepted after it follow the ordinary rules behind whatever of epoch F is still owed, so software that wants its next writes ordered after the failed epoch sends a barrier first. A port barrier whose handshake is in the cycle in which RESUME takes effect (the cycle after the APB completing cycle) is still handled as a barrier in hold. RESUME outside hold only clears STATUS.TIMEOUT.
+ERROR answers given because of hold leave both sticky bits as they are, so the flags of the failed epochs reach the next DURABLE answer of each consumer after hold. Writing RESUME ends the hold. RESUME closes no epoch, and writes accepted after it follow the ordinary rules behind whatever of epoch F is still owed, so software that wants its next writes ordered after the failed epoch sends a barrier first. In the cycle in which RESUME takes effect (the cycle after the APB completing cycle) the block is still in hold, so a persistent write whose AW handshake is in that cycle is discarded and a port barrier whose handshake is in that cycle is answered as a barrier in hold. RESUME outside hold only clears STATUS.TIMEOUT.
 
 Watchdog
 --------
 
-TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog times the oldest write outstanding downstream (issued, B not yet seen) that has not expired yet. For the watchdog a write is issued when its tracker is taken, which is at least one cycle before its AW handshake. A write becomes the timed write at its issue when no older unexpired write is outstanding, or when the write timed before it gets its B or expires. Its count is zero in the cycle after that event and rises by one each cycle, and a write that is not the timed one does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write, so a write that becomes the timed one at an expiry in cycle n expires in cycle n + TIMEOUT + 1 if it is still waiting. It then moves on to the next write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, ends the write's debt (it is no longer owed, so D can move past its epoch), logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back. The write keeps its tracker, and its late B is passed upstream unchanged, counts in ERRORS when it is SLVERR or DECERR, and changes no epoch count or flag.
+TIMEOUT (0 turns it off) bounds the wait for a downstream B. The watchdog times the oldest write outstanding downstream (issued, B not yet seen) that has not expired yet. For the watchdog a write is issued when its tracker is taken, which is at least one cycle before its AW handshake. A write becomes the timed write at its issue when no older unexpired write is outstanding, or when the write timed before it gets its B or expires. Its count is zero in the cycle after that event and rises by one each cycle, and a write that is not the timed one does not age. The watchdog expires in the cycle the count reaches TIMEOUT, once per write. The count is 24 bits wide and wraps, so a TIMEOUT written below the count of the timed write is reached only after the wrap, up to 2^24 cycles later. A write that becomes the timed one at an expiry in cycle n expires in cycle n + TIMEOUT + 1 if it is still waiting. It then moves on to the next write. Expiry sets STATUS.TIMEOUT and IRQ_STATUS.TIMEOUT. On a persistent write it also sets its epoch's error flag, ends the write's debt (it is no longer owed, so D can move past its epoch), logs it (ID, epoch, cause TIMEOUT) when the log is empty and enters hold at its epoch. Nothing is cancelled, since AXI cannot take a write back. The write keeps its tracker, and its late B is passed upstream unchanged, counts in ERRORS when it is SLVERR or DECERR, and changes no epoch count or flag. A late B sets neither IRQ_STATUS.WRITE_ERROR nor ERROR_LOG, whatever its response. Only a B in the expiry cycle itself does (see "Where requests meet").
 
 A write that never gets its B keeps its tracker for ever, and the later writes of its ID wait behind it for their upstream B. An interconnect that stops answering one ID therefore stops the block once that ID holds all 32 trackers, hold included, because the block cannot take a write back.
 
@@ -433,7 +433,7 @@ The registers are 32 bits wide on an APB4 port with a 12-bit address. There are 
      - 0
      - [11:0] limit page bits 43:32
 
-The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within four cycles. A write discarded in hold is counted when its local answer is taken, which can be later, in its ID order.
+The windows are i = 0 to 3, from 0x040 to 0x07F. The four counters are 32 bits wide, wrap, and are cleared by reset only. An event reaches its counter within four cycles. A write discarded in hold is counted when its local answer is issued, after every earlier write of its ID, which can be later than the discard and is before its SLVERR leaves.
 
 .. list-table:: STATUS fields
    :header-rows: 1

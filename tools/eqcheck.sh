@@ -1,11 +1,11 @@
 #!/usr/bin/env bash
 # eqcheck of a netlist against the RTL, with the synthesis hints
-# Arguments: top, RTL file list, netlist, hints folder, work folder, macros.
-# Exit 0 only on a proof of equivalence.
+# Arguments: top, RTL file list, netlist, hints folder, work folder, macros,
+# reset inputs (active low, may be empty). Exit 0 only on a proof of equivalence.
 set -euo pipefail
 
-if [ $# -ne 6 ]; then
-  echo "usage: eqcheck.sh TOP FILE_LIST NETLIST HINTS_DIR WORK_DIR 'MACRO ..'" >&2
+if [ $# -ne 7 ]; then
+  echo "usage: eqcheck.sh TOP FILE_LIST NETLIST HINTS_DIR WORK_DIR 'MACRO ..' 'RESET ..'" >&2
   exit 5
 fi
 top=$1
@@ -14,6 +14,7 @@ netlist=$3
 hints=$4
 work=$5
 read -r -a macros <<<"$6"
+read -r -a resets <<<"$7"
 tools_dir=$(cd "$(dirname "$0")" && pwd)
 
 for path in "$file_list" "$netlist" "$hints/hints.lec"; do
@@ -71,6 +72,18 @@ gatesyn ref --top "$top" -D CPT_ASAP7 "${lib_args[@]}" \
 
 joined=$(IFS=,; echo "${lib_names[*]}")
 sed -e "s/@TOP@/$top/g" -e "s|@LIBS@|${joined//,/, }|" "$tools_dir"/eqcheck.job >"$work"/job.yaml
+
+# A synchronizer whose flops have no reset of their own is a plain control
+# only from a reset on, so such a block's run starts with its resets low for
+# two edges, the least that the interface specification allows.
+if [ ${#resets[@]} -gt 0 ]; then
+  levels=()
+  for name in "${resets[@]}"; do
+    levels+=("$name: 0")
+  done
+  reset_map=$(IFS=,; echo "${levels[*]}")
+  printf 'reset: {%s}\nreset_cycles: 2\n' "${reset_map//,/, }" >>"$work"/job.yaml
+fi
 
 cd "$work"
 set +e

@@ -22,8 +22,8 @@ PNR_FLOW = make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)
 
 # Equivalence of a netlist with the RTL (hook)
 # $(1) top, $(2) file list, $(3) netlist, $(4) synthesis hints, $(5) work folder,
-# $(6) macros compared at their pins
-EQCHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)"
+# $(6) macros compared at their pins, $(7) reset inputs that start the run
+EQCHECK = tools/eqcheck.sh $(1) $(2) $(3) $(4) $(5) "$(6)" "$(7)"
 
 # Gate-level simulation from X, without the cells' timing checks
 # $(1) top, $(2) seed; files and plusargs follow

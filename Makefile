@@ -594,7 +594,7 @@ pnr:
 	  $(PNR_REPORT) $$reports >$(PNR_DIR)/report.txt 2>&1 || rc=1; cat $(PNR_DIR)/report.txt; \
 	fi; \
 	for top in $$(cat $(PNR_DIR)/tops.txt); do \
-	  status=$$(cat $(PNR_DIR)/$$top/eqcheck.status 2>/dev/null || echo "did not run"); \
+	  status=$$(cat $(PNR_DIR)/$$top/equivalence.status 2>/dev/null || echo "did not run"); \
 	  case "$$status" in \
 	    ok*) echo "PASS pnr $$top: routed netlist equal to the RTL, proved in $${status#ok } s";; \
 	    *) echo "FAIL pnr $$top: equivalence $$status"; rc=1;; \
@@ -603,7 +603,7 @@ pnr:
 	$(MAKE) --no-print-directory gate || rc=1; \
 	exit $$rc
 
-pnr-tops: $(foreach top,$(PNR_RUN_TOPS),$(PNR_DIR)/$(top)/eqcheck.status)
+pnr-tops: $(foreach top,$(PNR_RUN_TOPS),$(PNR_DIR)/$(top)/equivalence.status)
 
 $(PNR_DIR)/%/synth.status:
 	@rm -rf $(PNR_DIR)/$*/synth
@@ -624,14 +624,14 @@ $(PNR_DIR)/%/layout.status: $(PNR_DIR)/%/synth.status
 	else echo "layout failed after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/flow.log"; \
 	fi >$@
 
-$(PNR_DIR)/%/eqcheck.status: $(PNR_DIR)/%/layout.status
+$(PNR_DIR)/%/equivalence.status: $(PNR_DIR)/%/layout.status
 	@if [ "$$(cut -d' ' -f1 $<)" != ok ]; then echo "not run, no routed netlist" >$@; exit 0; fi; \
 	echo "pnr: equivalence of $*"; \
 	start=$$(date +%s); \
-	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(PNR_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/eqcheck,$(PNR_MACROS)) \
-	  >$(PNR_DIR)/$*/eqcheck.log 2>&1; rc=$$?; \
+	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(PNR_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/equivalence,$(PNR_MACROS)) \
+	  >$(PNR_DIR)/$*/equivalence.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo "ok $$(( $$(date +%s) - start ))"; \
-	else echo "failed with exit $$rc after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/eqcheck.log"; \
+	else echo "failed with exit $$rc after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/equivalence.log"; \
 	fi >$@
 
 # Gate-level tests of the synthesized block: one top-level test, and the

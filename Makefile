@@ -530,6 +530,9 @@ PNR_BLOCK ?= cpt_top
 PNR_LIST ?= $(TOP_LIST)
 PNR_SDC_FILE ?= syn/cpt_top.sdc
 PNR_MACROS ?= fakeram_256x128
+# The equivalence run of the whole block starts from these resets, because the
+# TLB's synchronizer flops have no reset pin and only a reset gives them a value
+PNR_RESETS ?= rst_n axi_rst_n
 PNR_UNITS ?= cpt_lookup cpt_context_table cpt_page_tlb cpt_page_walker cpt_axi_read \
   cpt_range_tlb cpt_range_walker cpt_shootdown cpt_ring_node cpt_regs
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
@@ -550,7 +553,7 @@ GATE_TEST := random
 GATE_SEED := 1
 
 PERSIST_PNR_VARS := PNR_DIR=$(BUILD)/pnr-persist PNR_BLOCK=cpt_persist_top \
-  PNR_LIST=$(PERSIST_TOP_LIST) PNR_SDC_FILE=syn/cpt_persist_top.sdc PNR_MACROS=fakeregfile_64x64 \
+  PNR_LIST=$(PERSIST_TOP_LIST) PNR_SDC_FILE=syn/cpt_persist_top.sdc PNR_MACROS=fakeregfile_64x64 PNR_RESETS= \
   PNR_UNITS="$(PERSIST_UNITS)" GATE_DIR=$(BUILD)/gate-persist GATE_PKG=rtl/persist/cpt_persist_pkg.sv \
   GATE_MODELS=dv/gate/fakeregfile_64x64.sv GATE_TB_LIST=$(PERSIST_TB_LIST) GATE_TB_TOP=tb_persist \
   GATE_RESET_TB=tb_gate_persist_reset
@@ -628,7 +631,7 @@ $(PNR_DIR)/%/equivalence.status: $(PNR_DIR)/%/layout.status
 	@if [ "$$(cut -d' ' -f1 $<)" != ok ]; then echo "not run, no routed netlist" >$@; exit 0; fi; \
 	echo "pnr: equivalence of $*"; \
 	start=$$(date +%s); \
-	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(PNR_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/equivalence,$(PNR_MACROS)) \
+	timeout $(PNR_LIMIT) $(call EQCHECK,$*,$(PNR_LIST),$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/$*/synth/hints,$(PNR_DIR)/$*/equivalence,$(PNR_MACROS),$(if $(filter $*,$(PNR_BLOCK)),$(PNR_RESETS))) \
 	  >$(PNR_DIR)/$*/equivalence.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo "ok $$(( $$(date +%s) - start ))"; \
 	else echo "failed with exit $$rc after $$(( $$(date +%s) - start )) s, see $(PNR_DIR)/$*/equivalence.log"; \

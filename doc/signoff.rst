@@ -104,7 +104,7 @@ routing                    unrouted signal nets counted in the database    none,
 router DRC                 the detailed router's last violation count      0
 setup, each corner         worst slack of every path group                 0 ps or more
 hold, each corner          worst slack of every path group                 0 ps or more
-equivalence                routed netlist against the RTL                  proved equal
+equivalence                routed netlist against the RTL                  proved equal, control rule on
 gate-level test            the synthesized block runs ``random``, seed 1   the test passes
 reset from unknown         the synthesized block starts from X             every control output known
 =========================  ==============================================  =======================================
@@ -121,10 +121,34 @@ not), and utilization is cell and macro area over core area.
 
 Equivalence is proved from the RTL file list with the ``CPT_ASAP7`` define,
 with the synthesis hints, and with the macros compared at their pins. The
-proof allows any start state of the RTL that serves and does not look for
-glitches on clocks and resets that the netlist adds. Instead it requires that
-the netlist's clocks pass only buffers and clock gates and its clears come
-straight from an input or a reset synchronizer.
+proof is one way: for every state that the netlist can power up in, the RTL
+has a start state from which it gives the same outputs for every input
+sequence, and an unknown of the RTL must hold for either value. Clock gates
+that synthesis adds are read as the enables they replace. The TLB's proof
+starts with ``rst_n`` and ``axi_rst_n`` low for two rising edges, the shortest
+reset that the interface specification allows, because its synchronizer flops
+have no reset pin and hold no defined value before a reset. Later resets of
+either input are free inputs like any other. The controller's proof, and
+that of a TLB unit laid out alone, whose resets arrive at its ports, start
+from any state.
+
+The equivalence checker's control rule is on. Each block has one clock, so
+the exemption that the checker gives designs with several clocks does not
+apply. The rule requires that the netlist's clocks pass only buffers and clock
+gates and that every clear and preset comes from one input or from the last
+flop of one reset synchronizer, and it looks for pulses on clocks, clears and
+ports that the RTL does not have. The checker calls it a best-effort guard,
+not a clock-domain crossing check.
+
+The rule also needs every flop that drives a clear to have a register in the
+RTL that stores the same value. The library describes every ASAP7 flop with a
+clear, and the flops without one that synthesis picks here, as storing the
+complement of the data input, so a synchronizer written as an ``always_ff``
+block ends as flops that do not store what the RTL register stores. For that
+reason ``cpt_reset_sync`` must instantiate the library's flops when
+``CPT_ASAP7`` is defined, as ``cpt_clock_gate`` instantiates the library's
+clock gate, so that the RTL holds the same cells as the netlist. The result
+"equal" in the README means this proof, under these conditions.
 
 The gate-level tests run the synthesized netlist of the whole block, in
 either layout mode, with the ASAP7 cell models (typical, RVT) and our own model

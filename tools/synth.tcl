@@ -1,11 +1,12 @@
 # Synthesis of one top at the ASAP7 slow corner
-# Words: top, file list, SDC, output folder, then modules kept as hierarchy
+# Words: top, file list, SDC, output folder, reset inputs (one word, may be
+# empty), then modules kept as hierarchy
 
-if {[llength $argv] < 4} {
-  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR \[KEEP_MODULE ..\]"
+if {[llength $argv] < 5} {
+  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR RESET_INPUTS \[KEEP_MODULE ..\]"
 }
-lassign $argv top file_list sdc_file out_dir
-set keep_modules [lrange $argv 4 end]
+lassign $argv top file_list sdc_file out_dir reset_inputs
+set keep_modules [lrange $argv 5 end]
 
 proc fail {message} {
   puts stderr "synth: $message"
@@ -68,6 +69,14 @@ foreach line [split [read $list_channel] "\n"] {
   lappend sources $line
 }
 close $list_channel
+# Named resets
+# A synchronizer whose flops take assertion on the clock hides its input from
+# gatesyn's own search for resets, which then keeps registers for power-up
+# values that no reset sets. Every block is reset before use, so the Makefile
+# names its reset inputs.
+if {[llength $reset_inputs] > 0} {
+  set_reset_inputs {*}$reset_inputs
+}
 read_rtl -top $top -define CPT_ASAP7 {*}$sources
 
 if {[llength $keep_modules] > 0} {

@@ -39,6 +39,7 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; laypnr --version; eqcheck --
 TEAM_TOOLS = poppy gatesyn
 
 # Synthesis at the slow corner
-# $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) modules kept
-SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5)
+# $(1) top, $(2) file list, $(3) SDC, $(4) output folder, $(5) modules kept,
+# $(6) the reset inputs of the top, if any
+SYNTH = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) '$(strip $(6))' $(5)
 SYNTH_REPORT = python3 tools/synth_report.py

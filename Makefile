@@ -493,6 +493,7 @@ SYNTH_TOP ?= cpt_top
 SYNTH_KEEP ?=
 SYNTH_LIST ?= $(TOP_LIST)
 SYNTH_SDC ?= syn/cpt_top.sdc
+SYNTH_RESETS ?= rst_n axi_rst_n
 SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)$(if $(strip $(SYNTH_KEEP)),-kept)
 
 # The persist-ordering controller, flat, or with PERSIST_KEEP=1 each unit kept
@@ -504,12 +505,13 @@ PERSIST_KEEP ?=
 
 synth-persist:
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=cpt_persist_top SYNTH_LIST=$(PERSIST_TOP_LIST) \
-	  SYNTH_SDC=syn/cpt_persist_top.sdc SYNTH_KEEP="$(if $(PERSIST_KEEP),$(PERSIST_UNITS))"
+	  SYNTH_SDC=syn/cpt_persist_top.sdc SYNTH_RESETS=rst_n \
+	  SYNTH_KEEP="$(if $(PERSIST_KEEP),$(PERSIST_UNITS))"
 
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@if ! timeout $(RUN_LIMIT) $(call SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP)) \
+	@if ! timeout $(RUN_LIMIT) $(call SYNTH,$(SYNTH_TOP),$(SYNTH_LIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_KEEP),$(SYNTH_RESETS)) \
 	  >$(SYNTH_DIR)/synth.log 2>&1; then \
 	  tail -n 20 $(SYNTH_DIR)/synth.log; echo "FAIL synth $(SYNTH_TOP), see $(SYNTH_DIR)/synth.log"; exit 1; \
 	fi
@@ -533,6 +535,8 @@ PNR_MACROS ?= fakeram_256x128
 # The equivalence run of the whole block starts from these resets, because the
 # TLB's synchronizer flops have no reset pin and only a reset gives them a value
 PNR_RESETS ?= rst_n axi_rst_n
+# Reset inputs named to synthesis of the whole block (units laid out alone get none)
+PNR_SYNTH_RESETS ?= rst_n axi_rst_n
 PNR_UNITS ?= cpt_lookup cpt_context_table cpt_page_tlb cpt_page_walker cpt_axi_read \
   cpt_range_tlb cpt_range_walker cpt_shootdown cpt_ring_node cpt_regs
 PNR_CONFIG := $(CURDIR)/syn/pnr/config.mk
@@ -553,7 +557,7 @@ GATE_TEST := random
 GATE_SEED := 1
 
 PERSIST_PNR_VARS := PNR_DIR=$(BUILD)/pnr-persist PNR_BLOCK=cpt_persist_top \
-  PNR_LIST=$(PERSIST_TOP_LIST) PNR_SDC_FILE=syn/cpt_persist_top.sdc PNR_MACROS=fakeregfile_64x64 PNR_RESETS= \
+  PNR_LIST=$(PERSIST_TOP_LIST) PNR_SDC_FILE=syn/cpt_persist_top.sdc PNR_MACROS=fakeregfile_64x64 PNR_RESETS= PNR_SYNTH_RESETS=rst_n \
   PNR_UNITS="$(PERSIST_UNITS)" GATE_DIR=$(BUILD)/gate-persist GATE_PKG=rtl/persist/cpt_persist_pkg.sv \
   GATE_MODELS=dv/gate/fakeregfile_64x64.sv GATE_TB_LIST=$(PERSIST_TB_LIST) GATE_TB_TOP=tb_persist \
   GATE_RESET_TB=tb_gate_persist_reset
@@ -611,7 +615,7 @@ pnr-tops: $(foreach top,$(PNR_RUN_TOPS),$(PNR_DIR)/$(top)/equivalence.status)
 $(PNR_DIR)/%/synth.status:
 	@rm -rf $(PNR_DIR)/$*/synth
 	@mkdir -p $(PNR_DIR)/$*/synth
-	@if timeout $(RUN_LIMIT) $(call SYNTH,$*,$(PNR_LIST),$(PNR_SDC_FILE),$(PNR_DIR)/$*/synth) \
+	@if timeout $(RUN_LIMIT) $(call SYNTH,$*,$(PNR_LIST),$(PNR_SDC_FILE),$(PNR_DIR)/$*/synth,,$(if $(filter $*,$(PNR_BLOCK)),$(PNR_SYNTH_RESETS))) \
 	  >$(PNR_DIR)/$*/synth/synth.log 2>&1; then echo ok; \
 	else echo "synthesis failed, see $(PNR_DIR)/$*/synth/synth.log"; fi >$@
 

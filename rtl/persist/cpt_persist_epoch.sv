@@ -89,7 +89,6 @@ module cpt_persist_epoch
   logic                drain_close;
   logic                epoch_close;
   logic                entry_free_any;
-  logic                imm_pending_q;
   logic                drain_open_q;
 
   assign live_span    = current_q - drained_q;
@@ -106,11 +105,12 @@ module cpt_persist_epoch
   assign drain_close  = regs_epoch_drain && !drain_hold && !drain_refuse;
   assign epoch_close  = port_close || drain_close;
 
+  // In hold no epoch closes, so a free entry is enough
   always_comb begin
     if (!active_q) begin
       barrier_ready = 1'b0;
     end else if (hold_q) begin
-      barrier_ready = !imm_pending_q;
+      barrier_ready = entry_free_any;
     end else begin
       barrier_ready = entry_free_any &&
           (live_span < PEPOCH_W'(PORT_ENTRIES + (drain_open_q ? 1 : 0)));
@@ -382,6 +382,9 @@ module cpt_persist_epoch
   // An entry is open from its handshake until D has moved past its epoch (or
   // hold has ended its wait) and its answer has left. ORDER answers are owed
   // from the handshake, DURABLE answers from the release.
+  // A barrier accepted in hold whose answer cannot go straight to the response
+  // register takes a free entry that only owes that answer. It is never open,
+  // so it waits for nothing and OPEN_BARRIERS leaves it out.
   logic [ PORT_ENTRIES-1:0] entry_open_q;
   logic [ PORT_ENTRIES-1:0] entry_wait_q;
   logic [ PORT_ENTRIES-1:0] entry_durable_q;
@@ -393,71 +396,133 @@ module cpt_persist_epoch
   logic [ PORT_ENTRIES-1:0] entry_kill;
   logic [ PORT_ENTRIES-1:0] entry_passed;
   logic [ PORT_ENTRIES-1:0] entry_sent;
+  logic [ PORT_ENTRIES-1:0] entry_answer_d;
+  logic [ PORT_ENTRIES-1:0] entry_error_d;
 
   // Lowest free entry
+  logic [ PORT_ENTRIES-1:0] entry_free;
   logic [ PORT_ENTRIES-1:0] entry_first_free;
+
+  assign entry_free = ~(entry_open_q | entry_answer_q);
 
   always_comb begin
     logic found;
     found = 1'b0;
     for (int k = 0; k < PORT_ENTRIES; k++) begin
-      entry_first_free[k] = !entry_open_q[k] && !found;
-      found = found || !entry_open_q[k];
+      entry_first_free[k] = entry_free[k] && !found;
+      found = found || entry_free[k];
     end
   end
 
-  assign entry_free_any = !(&entry_open_q);
-  assign entry_alloc = port_close ? entry_first_free : '0;
+  assign entry_free_any = |entry_free;
+  assign entry_alloc = port_accept ? entry_first_free : '0;
 
-  // Hold ends the wait of every entry of epoch F or later, from the cycle after
-  // the failure on, since no entry is taken in hold.
+  // A waiting entry is of epoch D or later, and F was D at the failure, so the
+  // failure and then hold end the wait of every waiting entry without looking
+  // at its epoch. A barrier taken in the failure's own cycle never waits, and
+  // a DURABLE one then owes its ERROR from the same edge as the others.
   always_comb begin
     for (int k = 0; k < PORT_ENTRIES; k++) begin
       entry_passed[k] = entry_wait_q[k] && drain_advance && (entry_epoch_q[k] == drained_q);
-      entry_kill[k]    = entry_wait_q[k] && (discard_epoch[entry_epoch_q[k]] ||
-          (hold_q && (entry_epoch_q[k] == failed_q)) ||
-          fail_any);
+      entry_kill[k] = entry_wait_q[k] && (hold_q || fail_any);
       entry_release[k] = entry_passed[k] && !entry_kill[k] && entry_wait_q[k] && entry_durable_q[k];
     end
   end
 
   // Response register
-  // Owed answers go first, the hold answer before the entries, then a new
-  // barrier, which is answered in the next cycle when nothing waits.
-  logic                              resp_valid_q;
-  barrier_resp_t                     resp_q;
-  logic                              resp_load;
-  logic                              resp_from_imm;
-  logic          [ PORT_ENTRIES-1:0] resp_from_entry;
-  logic                              resp_from_new;
-  logic                              resp_any;
-  barrier_resp_t                     resp_d;
-  logic          [BARRIER_TAG_W-1:0] imm_tag_q;
-  logic                              imm_error_q;
-  logic                              new_answer;
-  logic                              new_error;
+  // It takes the oldest owed answer of the entries, or else the answer of a
+  // barrier accepted in this cycle, which is how an ORDER answer reaches the
+  // port in the cycle after its handshake.
+  logic                             resp_valid_q;
+  barrier_resp_t                    resp_q;
+  logic                             resp_load;
+  logic          [PORT_ENTRIES-1:0] resp_from_entry;
+  logic                             resp_from_new;
+  logic                             resp_any;
+  barrier_resp_t                    resp_d;
+  barrier_resp_t                    entry_resp;
+  logic          [PORT_ENTRIES-1:0] answer_first;
+  logic                             answer_owed;
+  logic                             new_answer;
+  logic                             new_error;
+  logic                             new_killed;
 
-  assign resp_load  = !resp_valid_q || barrier_resp_ready;
-  assign new_answer = port_hold || (port_close && (barrier.kind == BARRIER_ORDER));
-  assign new_error  = port_hold && (barrier.kind == BARRIER_DURABLE);
+  assign resp_load   = !resp_valid_q || barrier_resp_ready;
+  assign new_answer  = port_hold || (port_close && (barrier.kind == BARRIER_ORDER));
+  assign new_error   = port_hold && (barrier.kind == BARRIER_DURABLE);
+  assign new_killed  = port_close && fail_any && (barrier.kind == BARRIER_DURABLE);
+  assign answer_owed = |entry_answer_q;
+
+  // Answer age
+  // answer_older_q[i][j], kept for i < j only, is set when the answer of entry
+  // i goes before that of entry j. An answer in its first owed cycle goes
+  // behind every answer owed before, and the matrix takes it in at the end of
+  // that cycle, from flops only, to keep it off the D and handshake paths.
+  // Among answers new in one cycle, one that its barrier brought goes first,
+  // because a DURABLE answer whose wait has just ended is ready a cycle later.
+  // Other ties go in entry order.
+  logic [PORT_ENTRIES-1:0] answer_older_q[PORT_ENTRIES];
+  logic [PORT_ENTRIES-1:0] answer_older  [PORT_ENTRIES];
+  logic [PORT_ENTRIES-1:0] answer_seen_q;
+  logic [PORT_ENTRIES-1:0] answer_new;
+  logic [PORT_ENTRIES-1:0] answer_early;
+
+  assign answer_new   = entry_answer_q & ~answer_seen_q;
+  assign answer_early = ~(entry_open_q & entry_durable_q);
 
   always_comb begin
-    logic taken;
-    taken         = imm_pending_q;
-    resp_from_imm = resp_load && imm_pending_q;
-    resp_d        = '{tag: imm_tag_q, error: imm_error_q};
-    for (int k = 0; k < PORT_ENTRIES; k++) begin
-      resp_from_entry[k] = resp_load && entry_answer_q[k] && !taken;
-      if (entry_answer_q[k] && !taken) begin
-        resp_d = '{tag: entry_tag_q[k], error: entry_error_q[k]};
+    for (int i = 0; i < PORT_ENTRIES; i++) begin
+      answer_older[i] = '0;
+      for (int j = i + 1; j < PORT_ENTRIES; j++) begin
+        if (answer_new[i] || answer_new[j]) begin
+          answer_older[i][j] = answer_new[j] && !(answer_new[i] && answer_early[j]);
+        end else begin
+          answer_older[i][j] = answer_older_q[i][j];
+        end
       end
-      taken = taken || entry_answer_q[k];
     end
-    resp_from_new = resp_load && new_answer && !taken;
-    if (!taken) begin
-      resp_d = '{tag: barrier.tag, error: new_error};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_seen_q <= '0;
+      for (int i = 0; i < PORT_ENTRIES; i++) begin
+        answer_older_q[i] <= '0;
+      end
+    end else begin
+      answer_seen_q <= entry_answer_q;
+      for (int i = 0; i < PORT_ENTRIES; i++) begin
+        answer_older_q[i] <= answer_older[i];
+      end
     end
-    resp_any = resp_from_imm || (|resp_from_entry) || resp_from_new;
+  end
+
+  always_comb begin
+    for (int i = 0; i < PORT_ENTRIES; i++) begin
+      answer_first[i] = entry_answer_q[i];
+      for (int j = 0; j < PORT_ENTRIES; j++) begin
+        if ((j < i) && entry_answer_q[j] && answer_older[j][i]) begin
+          answer_first[i] = 1'b0;
+        end
+        if ((j > i) && entry_answer_q[j] && !answer_older[i][j]) begin
+          answer_first[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    entry_resp = '0;
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      if (answer_first[k]) begin
+        entry_resp.tag   = entry_resp.tag | entry_tag_q[k];
+        entry_resp.error = entry_resp.error | entry_error_q[k];
+      end
+    end
+    resp_d = answer_owed ? entry_resp : '{tag: barrier.tag, error: new_error};
+    resp_from_entry = resp_load ? answer_first : '0;
+    resp_from_new = resp_load && new_answer && !answer_owed;
+    resp_any = answer_owed || new_answer;
   end
 
   assign entry_sent = resp_from_entry;
@@ -479,18 +544,21 @@ module cpt_persist_epoch
   assign barrier_resp_valid = resp_valid_q;
   assign barrier_resp       = resp_q;
 
-  // Hold answer that found the response register busy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      imm_pending_q <= 1'b0;
-      imm_tag_q     <= '0;
-      imm_error_q   <= 1'b0;
-    end else if (resp_from_imm) begin
-      imm_pending_q <= 1'b0;
-    end else if (port_hold && !resp_from_new) begin
-      imm_pending_q <= 1'b1;
-      imm_tag_q     <= barrier.tag;
-      imm_error_q   <= new_error;
+  // Owed answers
+  always_comb begin
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      entry_answer_d[k] = entry_answer_q[k];
+      entry_error_d[k]  = entry_error_q[k];
+      if (entry_alloc[k]) begin
+        entry_answer_d[k] = (new_answer && !resp_from_new) || new_killed;
+        entry_error_d[k]  = new_error || new_killed;
+      end else if (entry_sent[k]) begin
+        entry_answer_d[k] = 1'b0;
+      end else if ((entry_kill[k] || entry_passed[k]) && entry_wait_q[k] &&
+                   entry_durable_q[k]) begin
+        entry_answer_d[k] = 1'b1;
+        entry_error_d[k]  = entry_kill[k] || sticky_port_q || drained_error;
+      end
     end
   end
 
@@ -506,29 +574,20 @@ module cpt_persist_epoch
         entry_tag_q[k]   <= '0;
       end
     end else begin
+      entry_answer_q <= entry_answer_d;
+      entry_error_q  <= entry_error_d;
       for (int k = 0; k < PORT_ENTRIES; k++) begin
         if (entry_alloc[k]) begin
-          entry_open_q[k]    <= 1'b1;
-          entry_wait_q[k]    <= 1'b1;
+          entry_open_q[k]    <= !hold_q;
+          entry_wait_q[k]    <= !hold_q && !fail_any;
           entry_durable_q[k] <= barrier.kind == BARRIER_DURABLE;
-          entry_answer_q[k]  <= (barrier.kind == BARRIER_ORDER) && !resp_from_new;
-          entry_error_q[k]   <= 1'b0;
           entry_epoch_q[k]   <= current_q;
           entry_tag_q[k]     <= barrier.tag;
-        end else if (entry_open_q[k]) begin
+        end else begin
           if (entry_kill[k] || entry_passed[k]) begin
             entry_wait_q[k] <= 1'b0;
           end
-          if (entry_sent[k]) begin
-            entry_answer_q[k] <= 1'b0;
-          end else if ((entry_kill[k] || entry_passed[k]) && entry_wait_q[k] &&
-                       entry_durable_q[k]) begin
-            entry_answer_q[k] <= 1'b1;
-            entry_error_q[k]  <= entry_kill[k] || sticky_port_q || drained_error;
-          end
-          if (!entry_wait_q[k] && !entry_answer_q[k]) begin
-            entry_open_q[k] <= 1'b0;
-          end else if (!entry_wait_q[k] && entry_sent[k]) begin
+          if (!entry_wait_q[k] && (!entry_answer_q[k] || entry_sent[k])) begin
             entry_open_q[k] <= 1'b0;
           end
         end
@@ -543,9 +602,7 @@ module cpt_persist_epoch
   logic                drain_passed;
 
   assign drain_passed = drain_open_q && drain_advance && (drain_epoch_q == drained_q);
-  assign drain_kill    = drain_open_q && (discard_epoch[drain_epoch_q] ||
-      (hold_q && (drain_epoch_q == failed_q)) ||
-      fail_any);
+  assign drain_kill    = drain_open_q && (hold_q || fail_any);
   assign drain_release = drain_passed && !drain_kill;
 
   always_ff @(posedge clk or negedge rst_n) begin

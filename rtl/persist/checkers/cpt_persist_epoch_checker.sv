@@ -36,7 +36,14 @@ module cpt_persist_epoch_checker
 
     input logic               regs_epoch_drain,
     input logic [QUEUE_W-1:0] epoch_regs_open_barriers,
-    input logic               epoch_regs_drain_done
+    input logic               epoch_regs_drain_done,
+
+    // Answer holders, from inside the unit
+    input logic [PORT_ENTRIES-1:0] entry_answer_q,
+    input logic [PORT_ENTRIES-1:0] entry_open_q,
+    input logic [PORT_ENTRIES-1:0] entry_durable_q,
+    input logic [PORT_ENTRIES-1:0] resp_from_entry,
+    input logic                    resp_from_new
 );
 
   localparam int unsigned LIVE_SPAN = PORT_ENTRIES + 1;
@@ -158,12 +165,98 @@ module cpt_persist_epoch_checker
   a_answer_has_request :
   assert property (@(posedge clk) disable iff (!rst_n) answer |-> (answers_owed_q != '0) || accept);
 
+  // Eight entries and the response register
   a_answers_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      answers_owed_q <= ANSWER_W'(PORT_ENTRIES + 2));
+      answers_owed_q <= ANSWER_W'(PORT_ENTRIES + 1));
 
   a_resp_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) barrier_resp_valid |-> answers_owed_q != '0);
+
+  // Answer order
+  // We give each owed entry answer the first cycle in which it could be on
+  // barrier_resp. An ORDER answer and the answer of a barrier taken in hold
+  // could have gone straight to the register, so they are ready in the cycle
+  // they show up in the entry. The DURABLE answer of an open entry shows up
+  // when its wait ends and is ready a cycle later. The register must take the
+  // answer with the earliest such cycle, and a barrier of this cycle (ready in
+  // the next) only when nothing is older.
+  localparam int unsigned CYCLE_W = 32;
+
+  logic [     CYCLE_W-1:0] cycle_q;
+  logic [PORT_ENTRIES-1:0] answer_seen_q;
+  logic [     CYCLE_W-1:0] ready_cycle_q  [PORT_ENTRIES];
+  logic [     CYCLE_W-1:0] ready_cycle    [PORT_ENTRIES];
+  logic [     CYCLE_W-1:0] oldest_ready;
+  logic                    answer_pending;
+  logic                    resp_free;
+  logic                    new_answer;
+  logic                    order_kept;
+
+  always_comb begin
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      if (entry_answer_q[k] && !answer_seen_q[k]) begin
+        ready_cycle[k] = cycle_q + CYCLE_W'(entry_open_q[k] && entry_durable_q[k]);
+      end else begin
+        ready_cycle[k] = ready_cycle_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q       <= '0;
+      answer_seen_q <= '0;
+      for (int k = 0; k < PORT_ENTRIES; k++) begin
+        ready_cycle_q[k] <= '0;
+      end
+    end else begin
+      cycle_q       <= cycle_q + 1'b1;
+      answer_seen_q <= entry_answer_q;
+      for (int k = 0; k < PORT_ENTRIES; k++) begin
+        ready_cycle_q[k] <= ready_cycle[k];
+      end
+    end
+  end
+
+  always_comb begin
+    oldest_ready   = '1;
+    answer_pending = |entry_answer_q;
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      if (entry_answer_q[k] && (ready_cycle[k] < oldest_ready)) begin
+        oldest_ready = ready_cycle[k];
+      end
+    end
+    order_kept = !resp_from_new || !answer_pending || (oldest_ready > cycle_q);
+    for (int k = 0; k < PORT_ENTRIES; k++) begin
+      if (resp_from_entry[k] && (!entry_answer_q[k] || (ready_cycle[k] != oldest_ready))) begin
+        order_kept = 1'b0;
+      end
+    end
+  end
+
+  assign resp_free  = !barrier_resp_valid || barrier_resp_ready;
+  assign new_answer = accept && (epoch_slots_hold || (barrier.kind == BARRIER_ORDER));
+
+  a_answer_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_kept);
+
+  a_answer_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({resp_from_entry, resp_from_new}));
+
+  // A free register never lets an owed answer or a new one wait
+  a_answer_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_free && (answer_pending || new_answer) |=> barrier_resp_valid);
+
+  a_answer_taken_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resp_free && (answer_pending || new_answer) |-> (|resp_from_entry) || resp_from_new);
+
+  c_answer_waits_behind_older :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_free && ($countones(
+      entry_answer_q
+  ) >= 2) && (oldest_ready < cycle_q));
 
   // One drain at a time, one completion each
   logic drain_open_q;
@@ -233,5 +326,10 @@ bind cpt_persist_epoch cpt_persist_epoch_checker #(
     .barrier_resp               (barrier_resp),
     .regs_epoch_drain           (regs_epoch_drain),
     .epoch_regs_open_barriers   (epoch_regs_open_barriers),
-    .epoch_regs_drain_done      (epoch_regs_drain_done)
+    .epoch_regs_drain_done      (epoch_regs_drain_done),
+    .entry_answer_q             (entry_answer_q),
+    .entry_open_q               (entry_open_q),
+    .entry_durable_q            (entry_durable_q),
+    .resp_from_entry            (resp_from_entry),
+    .resp_from_new              (resp_from_new)
 );

@@ -254,18 +254,39 @@ ORDER answers are owed from the handshake and DURABLE answers from the edge at
 which D passes their epoch, when the answer's status is the port's sticky bit
 together with that epoch's flag. That same edge clears the sticky bit and the
 epoch's flag. An entry closes once it no longer waits and its answer has left.
-``barrier_ready`` is low while all eight port entries are open. It is also low
-while E - D is 8 or more (9 with a drain open), which only binds after a hold
-has freed entries of epochs still owed, and a DRAIN that finds E - D above 8
-then completes at once with an error. Together these keep at most ten epochs
-live, so the 16 epoch numbers never alias.
+A port entry is free when it is neither open nor owes an answer, and
+``barrier_ready`` is low while no port entry is free. Outside hold it is also
+low while E - D is 8 or more (9 with a drain open), which only binds after a
+hold has freed entries of epochs still owed, and a DRAIN that finds E - D
+above 8 then completes at once with an error. Together these keep at most ten
+epochs live, so the 16 epoch numbers never alias.
 
-One response register drives the barrier response port. When it is free, the
-answer that waits longest goes first: an answer given in hold, then owed
-entry answers by entry number, then the answer of a barrier accepted in this
+One response register drives the barrier response port. Whenever it is free
+(empty, or its answer taken in this cycle) it loads the oldest answer owed by
+an entry or, when no entry owes one, the answer of a barrier accepted in this
 cycle, which is how an ORDER answer reaches the port in the cycle after its
-handshake. The drain's completion goes to the register block as a one-cycle
-pulse with its error bit, from its own sticky bit.
+handshake. An answer that cannot go straight to the register waits in its
+entry, and a 28-flop age matrix keeps the order of the waiting answers. For
+each pair of entries i < j, one flop says whether the answer of i goes first.
+An answer that becomes owed goes behind every answer already owed, and the
+pick is the owed entry that no other owed entry goes before. The matrix takes
+a new answer in at the end of its first owed cycle, and in that cycle the pick
+applies the same rule from an owed bit delayed by one cycle, so neither the
+move of D nor the barrier handshake reaches the matrix flops.
+
+There is one exception. An answer is ready in the first cycle in which it
+could be on the port, which is the cycle after its handshake for an answer
+that a barrier brings with it, but a cycle after it becomes owed for a DURABLE
+answer whose wait has ended. So when a barrier's answer and a released
+DURABLE answer become owed on the same edge, the barrier's answer was ready a
+cycle earlier and goes first. Other answers owed on one edge go in entry
+order, which the interface leaves free. For example, hold entry makes four
+DURABLE answers owed on one edge. Two cycles later, with two of them still
+owed, a barrier accepted in hold takes a free entry, and whatever its entry
+number the matrix puts its answer behind the other two.
+
+The drain's completion goes to the register block as a one-cycle pulse with
+its error bit, from its own sticky bit.
 
 Errors and hold
 ---------------
@@ -286,7 +307,7 @@ the two, because that handshake settles late in the cycle. Because E does not
 move in hold and every live epoch lies between D and E, the epochs after F are
 F + 1 to E, and once D has passed F they are every live epoch. A flop
 remembers that D has passed F, so that F stays put should another failure be
-reported. The mask does three things:
+reported. The mask does two things:
 
 - The slot table marks every waiting persistent write of a masked epoch as a
   discard, and marks every persistent write allocated in hold at once.
@@ -294,16 +315,22 @@ reported. The mask does three things:
   can have been issued, because only epoch D issues and D is at most F, so all
   of them are discards. A persistent write accepted in hold is never counted
   and flags its stamp's epoch.
-- Queue entries of epoch F and later stop waiting, and a DURABLE among them
-  answers ERROR. An outstanding drain completes with DRAIN_ERROR. These hold
-  answers leave both sticky bits alone. The failing B's own edge already ends
-  the wait of every waiting entry (all of them are of epoch F or later), so a
-  B that empties F and fails answers as in hold.
 
-A barrier accepted in hold goes straight to the response register or, when it
-is busy, to a one-entry hold answer, and ``barrier_ready`` is then low until
-that answer has left. A DRAIN in hold completes in the next cycle with
-DRAIN_ERROR.
+The failure's edge and then hold end the wait of every waiting queue entry,
+and a DURABLE among them answers ERROR. A waiting entry is of epoch D or later
+and F was D at the failure, so these are exactly the entries of epoch F and
+later, and the unit compares no epochs for it. A barrier taken in the failure's
+own cycle, while hold is not yet set, never waits, and a DURABLE one owes its
+ERROR from the same edge as the others. An outstanding drain completes with
+DRAIN_ERROR. These hold answers leave both sticky bits alone, and a B that
+empties F and fails answers as in hold.
+
+A barrier accepted in hold goes straight to the response register when the
+register is free and no answer is owed. Otherwise it takes a free port entry
+that is not open, so it waits for no epoch and is not counted in
+OPEN_BARRIERS, and only owes its answer. In hold ``barrier_ready`` is
+therefore high exactly when a port entry is free. A DRAIN in hold completes in
+the next cycle with DRAIN_ERROR.
 
 Checkers and proof
 ------------------
@@ -324,7 +351,11 @@ WRAP). The epoch checker counts owed writes from the unit's inputs, apart from
 the unit's own counts, and asserts that every epoch with writes owed lies
 between D and E, that at most ten epochs are live, that D and E move by one
 at most, that every persistent B and expiry is of epoch D, and that barrier
-answers and drain completions match their requests one for one. It also checks the
+answers and drain completions match their requests one for one. For the
+answer order it gives each owed entry answer the cycle in which it became
+ready and asserts that the response register takes the earliest of them, a
+barrier of this cycle only when no older answer is owed, and that a free
+register never stays empty while an answer is owed. It also checks the
 stability of both barrier handshakes, that the barrier port is quiet in reset
 and that E and D leave reset at zero.
 

@@ -143,7 +143,7 @@ Ports
    * - ``barrier_ready``
      - out
      - 1
-     - low while eight port barriers are open
+     - high while a port entry is free (see "Barriers")
    * - ``barrier``
      - in
      - 5
@@ -306,9 +306,13 @@ When every slot holds a persistent write that waits for an earlier epoch, ``l2_a
 Barriers
 --------
 
-Each barrier request carries a kind and a tag. The block does not check tags, and the L2 keeps the tags of open barriers distinct if it needs to tell their answers apart. ``barrier_ready`` is low while eight port barriers are open. It is driven from flops and does not depend on ``barrier_valid``.
+Each barrier request carries a kind and a tag. The block does not check tags, and the L2 keeps the tags of open barriers distinct if it needs to tell their answers apart.
 
-An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when the response port is free. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B. Both kinds hold a queue entry, counted in STATUS.OPEN_BARRIERS, until D has moved past their epoch and their answer has moved into the register that drives ``barrier_resp``. One answer can wait there without an entry. An L2 that leaves answers waiting with ``barrier_resp_ready`` low therefore keeps ``barrier_ready`` low once eight entries are held. Answers leave one per cycle on ``barrier_resp``, and an answer that waits for the port goes before any later one. Answers that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer that is still waiting for its epoch.
+An ORDER barrier is answered with OK, and its answer is valid in the cycle after its handshake when no other answer is owed and the response register is free (``barrier_resp_valid`` low or ``barrier_resp_ready`` high) in the handshake cycle. The L2 may go on at once, because the block keeps the order by holding later persistent writes. A DURABLE barrier is answered when D moves past the epoch that it closed, so every persistent write accepted before it has its B.
+
+Answers leave one per cycle from the register that drives ``barrier_resp``. An answer is ready in the first cycle in which it could be valid there. That is the cycle after the handshake for an ORDER answer and for the answer of any barrier accepted in hold, and the second cycle after the edge that ends the wait for a DURABLE answer, whether D or hold ends it (n+3 for a downstream B handshake in cycle n that drains its epoch). The register takes an answer whenever it is free, and it takes them in the order in which they became ready, so an answer that waits for the port goes before any later one. Answers that are ready in the same cycle leave in an order that this specification leaves free, and an ORDER answer can pass a DURABLE answer that is still waiting for its epoch. For example, with ``barrier_resp_ready`` high, four DURABLE answers made ready by hold entry in cycle 67 leave in cycles 67 to 70, and a barrier accepted in hold in cycle 68 (ready in 69) leaves in 71.
+
+A barrier accepted outside hold takes one of eight port entries, counted in STATUS.OPEN_BARRIERS, until D has moved past its epoch (or hold has ended its wait) and its answer has moved into the register. A barrier accepted in hold whose answer cannot move into the register at the end of its handshake cycle, because the register is busy or another answer is owed, takes a free entry until its answer has moved. That entry is not counted in OPEN_BARRIERS, and it stays taken after RESUME while its answer waits. An entry is free again in the cycle after its answer moves, or, when the answer moved first, in the second cycle after the edge that ends its wait. ``barrier_ready`` is driven from flops and depends on neither ``barrier_valid`` nor ``barrier_resp_ready``. In hold it is high exactly when a port entry is free, and outside hold E - D must also be below the bound given below. An L2 that leaves answers waiting with ``barrier_resp_ready`` low therefore sees ``barrier_ready`` low once eight entries are taken.
 
 The status of a DURABLE answer is kept in epochs. Each live epoch has an error flag, which is set by a SLVERR or DECERR B of one of its persistent writes, by a watchdog expiry on one of them (its durability is then unknown, even if its late B is OKAY) and by the discard of one of them in hold. Each consumer of DURABLE answers, the barrier port and the drain command, has a sticky error bit that takes in every epoch's flag as D moves past that epoch. A port DURABLE answer reports ERROR when the port's sticky bit is set at that moment, and the bit then clears. ORDER answers neither report nor clear it. For example, a DURABLE barrier closes epoch 0, write X joins epoch 1 and an ORDER barrier closes epoch 1. If X later fails, the next port DURABLE answer after D passes epoch 1 reports ERROR, even though X was accepted before the first DURABLE answer.
 
@@ -326,7 +330,7 @@ In hold nothing waits on software:
 - Writes of epoch F and earlier still issue and complete.
 - Every persistent write of an epoch after F that waits in a slot, and every persistent write accepted during hold whatever its stamp, is answered with SLVERR upstream in its ID's order without being forwarded. It counts in DISCARDED, is no longer owed and sets its epoch's error flag.
 - At hold entry every open queue entry of epoch F or later is answered (a DURABLE with ERROR, an ORDER was answered already) and freed once its answer has moved into the response register, and an outstanding drain completes (DRAIN_ERROR set). The answers are ready in the cycle after hold is entered.
-- A barrier accepted during hold is answered at once, ORDER with OK and DURABLE with ERROR, closes no epoch and takes no queue entry. A DRAIN written during hold completes at once with DRAIN_ERROR.
+- A barrier accepted during hold is answered at once, ORDER with OK and DURABLE with ERROR, and closes no epoch. It takes a port entry only while its answer waits for the response register (see "Barriers"). A DRAIN written during hold completes at once with DRAIN_ERROR.
 - Writes that are not persistent flow as usual.
 
 ERROR answers given because of hold leave both sticky bits as they are, so the flags of the failed epochs reach the next DURABLE answer of each consumer after hold. Writing RESUME ends the hold. RESUME closes no epoch, and writes accepted after it follow the ordinary rules behind whatever of epoch F is still owed, so software that wants its next writes ordered after the failed epoch sends a barrier first. A port barrier whose handshake is in the cycle in which RESUME takes effect (the cycle after the APB completing cycle) is still handled as a barrier in hold. RESUME outside hold only clears STATUS.TIMEOUT.
@@ -487,8 +491,8 @@ The B latency L of a write is the number of cycles from its downstream AW handsh
    * - last W beat handshake in cycle n, write may be issued, downstream idle, a tracker free
      - ``mem_awvalid`` in n+3 at the latest, beats one per cycle after it
    * - downstream B handshake in cycle n that drains an epoch
-     - a DURABLE answer waiting on it valid in n+3, the next epoch's first held write at ``mem_awvalid`` in n+4, at the latest
-   * - ORDER barrier handshake in cycle n, response port free
+     - a DURABLE answer waiting on it valid in n+3 (response register free in n+2, no other answer owed that is ready by n+3), the next epoch's first held write at ``mem_awvalid`` in n+4, at the latest
+   * - ORDER barrier handshake in cycle n, response register free in n, no other answer owed
      - answer valid in n+1
    * - line writes, nothing held, L + k up to 128
      - one W beat per cycle in and out

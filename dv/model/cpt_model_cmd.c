@@ -9,7 +9,7 @@
 #define SPAN_512G ((1ULL << 27) - 1)
 #define ADDRESS_TOP ((1ULL << 50) - 1)
 
-enum { FENCE_SFENCE_VMA = 0, FENCE_HFENCE_VVMA = 1, FENCE_HFENCE_GVMA = 2 };
+enum { FENCE_SFENCE_VMA = 0, FENCE_HFENCE_VVMA = 1, FENCE_HFENCE_GVMA = 2, FENCE_RESERVED = 3 };
 
 typedef struct {
     int op;
@@ -69,6 +69,13 @@ void cpt_model_fence_command(int kind, uint64_t rs1, int rs1_zero, int rs2, int 
     command value;
     command *cmd = &value;
     uint64_t page;
+
+    /* The reserved kind is applied as INV_ALL, whatever rs1 and rs2 hold */
+    if (kind == FENCE_RESERVED) {
+        set_command(cmd, CPT_OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0);
+        pack(cmd, header, first_page, last_page);
+        return;
+    }
 
     if (kind == FENCE_HFENCE_GVMA) {
         page = (rs1 >> 10) & PAGE_MASK_38;

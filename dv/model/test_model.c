@@ -558,6 +558,12 @@ static void test_commands(void)
     check_u64("hfence.gvma gpa vmid", "header", header, (3ULL << 33) | 3);
     check_u64("hfence.gvma gpa vmid", "first", first, 0x4000005ULL);
 
+    /* Reserved kind 3: INV_ALL, rs1 and rs2 ignored */
+    cpt_model_fence_command(3, 0xffffffff80123456ULL, 0, 0x15, 0, 9, &header, &first, &last);
+    check_u64("fence kind 3", "header", header, 5ULL << 33);
+    check_u64("fence kind 3", "covers another ASID's page", cpt_model_command_covers(
+                  header, first, last, CPT_STAGE_S, 0x33, 0, 0, 0x123ULL, 0x123ULL), 1);
+
     /* Kernel flow: INV_RANGE asid=0x2a vmid=3 base=0x7f0000000000 len=64GiB stage=VS */
     cpt_model_apb_command(0, 0x7f00, 0, 16, 0x2a, 3, 0x11, &header, &first, &last);
     check_u64("apb inv_range", "header",

@@ -103,6 +103,7 @@ module tb_ring16;
 
   // Per-node signals
   logic                  rst_n          [NODES];
+  logic                  node_run       [NODES];
   logic                  axi_rst_n      [NODES];
   logic                  itlb_req_valid [NODES];
   logic                  itlb_req_ready [NODES];
@@ -258,6 +259,19 @@ module tb_ring16;
     logic [1:0]            axi_rresp;
     logic                  axi_rlast;
 
+    // The node's reset as its synchronizer passes it on
+    logic                  core_run;
+    logic                  core_steady;
+
+    tb_core_reset u_core_reset (
+      .clk   (clk),
+      .rst_n (rst_n[n]),
+      .run   (core_run),
+      .steady(core_steady)
+    );
+
+    assign node_run[n] = core_run;
+
     cpt_top u_dut (
       .clk            (clk),
       .rst_n          (rst_n[n]),
@@ -323,7 +337,7 @@ module tb_ring16;
     tb_axi_slave u_axi (
       .clk      (clk),
       .axi_rst_n(axi_rst_n[n]),
-      .rst_n    (rst_n[n]),
+      .core_run (core_run),
       .cycle    (cycle),
       .arvalid  (axi_arvalid),
       .arready  (axi_arready),
@@ -345,7 +359,8 @@ module tb_ring16;
     // Stable pages on the ITLB port, checked against the model
     tb_l1_port #(.NAME(ITLB_NAMES[n])) u_itlb (
       .clk         (clk),
-      .rst_n       (rst_n[n]),
+      .core_run    (core_run),
+      .core_steady (core_steady),
       .cycle       (cycle),
       .context_prev(context_prev),
       .req_valid   (itlb_req_valid[n]),
@@ -359,7 +374,7 @@ module tb_ring16;
     initial u_itlb.response_bound = 60000;
 
     always @(negedge clk) begin
-      if (lookup_on[n] && rst_n[n] && u_itlb.pending.size() == 0 && chance(lookup_percent)) begin
+      if (lookup_on[n] && core_run && u_itlb.pending.size() == 0 && chance(lookup_percent)) begin
         u_itlb.push(stable_request());
       end
     end
@@ -383,11 +398,11 @@ module tb_ring16;
     end
 
     always @(posedge clk) begin
-      if (!rst_n[n]) begin
+      if (!core_run) begin
         sender_reset = 1;
         stalled = 0;
       end else begin
-        if (stalled && (ring_out_valid[n] !== 1'b1 ||
+        if (stalled && core_steady && (ring_out_valid[n] !== 1'b1 ||
                         {ring_out_start[n], ring_out_flit[n]} !== stalled_flit)) begin
           fail($sformatf("link %0d: flit withdrawn or changed while stalled", n));
         end
@@ -433,14 +448,14 @@ module tb_ring16;
     always @(posedge clk) begin
       itlb_inv_ack[n] <= 1'b0;
       dtlb_inv_ack[n] <= 1'b0;
-      if (!rst_n[n]) begin
+      if (!core_run) begin
         inv_active = 0;
       end else if (inv_active && inv_itlb_done && inv_dtlb_done) begin
         // Both pulses were sampled at this edge
         inv_active = 0;
         l1_inv_complete(n, inv_cmd);
       end else begin
-        if (inv_active && (l1_inv_valid[n] !== 1'b1 || l1_inv[n] !== inv_cmd)) begin
+        if (inv_active && core_steady && (l1_inv_valid[n] !== 1'b1 || l1_inv[n] !== inv_cmd)) begin
           fail($sformatf("node %0d: L1 invalidate dropped or changed before both acknowledges", n));
         end
         if (!inv_active && l1_inv_valid[n] === 1'b1) begin
@@ -472,7 +487,7 @@ module tb_ring16;
 
     // Fence done pulses
     always @(posedge clk) begin
-      if (rst_n[n] && fence_done[n] === 1'b1) begin
+      if (core_run && fence_done[n] === 1'b1) begin
         if (!fence_pending[n] || !fence_applied[n]) begin
           fail($sformatf("node %0d: fence_done without a completed fence", n));
         end
@@ -502,7 +517,7 @@ module tb_ring16;
       int tag;
       int free_tags[$];
       free_tags.delete();
-      if (!rst_n[n]) begin
+      if (!core_run) begin
         for (int t = 0; t < NUM_TAGS; t++) hot_busy[t] = 0;
         hot_outstanding = 0;
       end else begin
@@ -525,7 +540,7 @@ module tb_ring16;
           end
         end
       end
-      if (!hot_presenting && rst_n[n] && hot_on[n] && chance(lookup_percent)) begin
+      if (!hot_presenting && core_run && hot_on[n] && chance(lookup_percent)) begin
         for (int t = 0; t < NUM_TAGS; t++) if (!hot_busy[t]) free_tags.push_back(t);
         if (free_tags.size() > 0) begin
           l1_req_t request;
@@ -1049,10 +1064,17 @@ module tb_ring16;
     end
   endtask
 
-  // Reset of one node; its commands in flight lose this node as a place to be applied
+  // Reset of one node; its commands in flight lose this node as a place to be applied. The
+  // node runs on for two cycles after rst_n falls, so its TLBs are taken as emptied only
+  // once the reset has reached it.
   task automatic reset_node(int n, int unsigned cycles);
+    int unsigned waited = 0;
     @(negedge clk);
     rst_n[n] = 0;
+    while (node_run[n]) begin
+      @(negedge clk);
+      waited++;
+    end
     reset_cycle[n] = cycle;
     for (int t = 1; t < next_tag; t++) begin
       if (tag_state[t] == CMD_PENDING) tag_clean[t][n] = 1;
@@ -1066,7 +1088,10 @@ module tb_ring16;
     complete_seq[n] = 0;
     fence_pending[n] = 0;
     fence_applied[n] = 0;
-    repeat (cycles) @(negedge clk);
+    while (waited < cycles) begin
+      @(negedge clk);
+      waited++;
+    end
     rst_n[n] = 1;
   endtask
 

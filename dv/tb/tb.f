@@ -2,6 +2,7 @@
 -f rtl/cpt_top.f
 -f rtl/cpt_checkers.f
 dv/tb/tb_pkg.sv
+dv/tb/tb_core_reset.sv
 dv/tb/tb_l1_port.sv
 dv/tb/tb_axi_slave.sv
 dv/tb/tb_command_agent.sv

@@ -6,7 +6,7 @@ module tb_axi_slave
 (
   input  logic                  clk,
   input  logic                  axi_rst_n,
-  input  logic                  rst_n,
+  input  logic                  core_run,
   input  longint unsigned       cycle,
   input  logic                  arvalid,
   output logic                  arready,
@@ -55,6 +55,8 @@ module tb_axi_slave
   int unsigned     reordered_beats;
   int unsigned     ar_stalls;
   int unsigned     reads_at[longint unsigned];
+  int unsigned     ar_by_id[NUM_AXI_IDS];
+  int unsigned     done_by_id[NUM_AXI_IDS];
 
   bit              ar_waiting;
   logic [AR_W-1:0] ar_held;
@@ -77,6 +79,8 @@ module tb_axi_slave
       owed_failed[id] = 0;
       owed_due[id] = 0;
       owed_order[id] = 0;
+      ar_by_id[id] = 0;
+      done_by_id[id] = 0;
     end
     ar_count = 0;
     reads = 0;
@@ -153,18 +157,19 @@ module tb_axi_slave
         if (rresp[1]) owed_failed[id] = 1;
         if (owed_beat[id] == owed_beats[id]) begin
           owed[id] = 0;
+          done_by_id[id]++;
 
           // A whole node without an error beat can fill a range entry from now on
           if (owed_beats[id] == 8 && !owed_failed[id]) node_serves[owed_address[id]].push_back(cycle);
         end
       end
 
-      // AR held while stalled, except that a block reset withdraws it
-      if (ar_waiting && rst_n &&
+      // AR held while stalled, through a reset of rst_n alone too
+      if (ar_waiting &&
           (arvalid !== 1'b1 || {arid, araddr, arlen, arsize, arburst, arprot, arcache} !== ar_held)) begin
         fail("AXI AR changed or withdrawn before arready");
       end
-      if ($isunknown(arvalid) && rst_n) fail("AXI arvalid unknown");
+      if ($isunknown(arvalid) && core_run) fail("AXI arvalid unknown");
 
       // AR accepted
       if (arvalid === 1'b1 && arready) begin
@@ -175,6 +180,7 @@ module tb_axi_slave
                          owed_address[id]));
         end
         owed[id] = 1;
+        ar_by_id[id]++;
         owed_address[id] = longint'(araddr);
         owed_beats[id] = int'(arlen) + 1;
         owed_beat[id] = 0;

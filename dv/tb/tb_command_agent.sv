@@ -5,7 +5,8 @@ module tb_command_agent
   import tb_pkg::*;
 (
   input  logic                  clk,
-  input  logic                  rst_n,
+  input  logic                  core_run,
+  input  logic                  core_steady,
   input  longint unsigned       cycle,
   input  context_t              ctx,
   input  logic [NODE_W-1:0]     node_id,
@@ -100,8 +101,9 @@ module tb_command_agent
   int unsigned CPT_IRQ_FAILED;
   int unsigned CPT_IRQ_MASK;
 
-  // Knobs
+  // Knobs. A fixed delay of zero or more replaces the random one.
   int unsigned     ack_delay_max;
+  int              ack_delay_fixed;
   int unsigned     link_percent;
 
   // Issued commands, oldest first
@@ -153,6 +155,10 @@ module tb_command_agent
   int              out_command;
   int unsigned     markers_seen;
   int unsigned     commands_sent;
+  bit              out_stalled;
+  logic [FLIT_W:0] out_stalled_flit;
+  int unsigned     resets_seen;
+  longint unsigned inv_rise_cycle;
 
   initial begin
     CPT_REG_ID = cpt_model_register("CPT_REG_ID");
@@ -191,6 +197,7 @@ module tb_command_agent
     CPT_IRQ_FAILED = cpt_model_register("CPT_IRQ_FAILED");
     CPT_IRQ_MASK = cpt_model_register("CPT_IRQ_MASK");
     ack_delay_max = 4;
+    ack_delay_fixed = -1;
     link_percent = 80;
     fence_index = -1;
     fence_busy = 0;
@@ -220,6 +227,10 @@ module tb_command_agent
     out_command = -1;
     markers_seen = 0;
     commands_sent = 0;
+    out_stalled = 0;
+    out_stalled_flit = '0;
+    resets_seen = 0;
+    inv_rise_cycle = 0;
     apb_busy = 0;
     clear_staged();
     fence_valid = 0;
@@ -352,7 +363,7 @@ module tb_command_agent
 
   // Fence port
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_run) begin
       fence_valid <= 0;
     end else begin
       if (fence_valid && fence_ready === 1'b1) begin
@@ -403,7 +414,7 @@ module tb_command_agent
     fence_valid = 1;
     while (fence_valid) @(negedge clk);
     if (!wait_done) return;
-    while (fence_busy && rst_n) begin
+    while (fence_busy && core_run) begin
       @(negedge clk);
       if (++waited > 20000) begin
         fail($sformatf("fence %s not done after %0d cycles", cmd_text(commands[fence_index].cmd),
@@ -417,7 +428,7 @@ module tb_command_agent
   always @(posedge clk) begin
     bit completed;
     completed = 0;
-    if (!rst_n) begin
+    if (!core_run) begin
       inv_active = 0;
       itlb_inv_ack <= 0;
       dtlb_inv_ack <= 0;
@@ -444,10 +455,10 @@ module tb_command_agent
           pair_queue = inv_queue;
           pair_cycle = cycle;
         end
-      end else if (inv_active && l1_inv_valid !== 1'b1) begin
+      end else if (inv_active && l1_inv_valid !== 1'b1 && core_steady) begin
         fail("l1_inv_valid dropped before both L1s acknowledged");
         inv_active = 0;
-      end else if (inv_active && l1_inv !== inv_cmd) begin
+      end else if (inv_active && l1_inv_valid === 1'b1 && l1_inv !== inv_cmd) begin
         fail($sformatf("l1_inv changed while valid: was %s, now %s", cmd_text(inv_cmd),
                        cmd_text(l1_inv)));
       end
@@ -492,6 +503,11 @@ module tb_command_agent
         end
         itlb_delay = rand_range(0, ack_delay_max);
         dtlb_delay = rand_range(0, ack_delay_max);
+        if (ack_delay_fixed >= 0) begin
+          itlb_delay = ack_delay_fixed;
+          dtlb_delay = ack_delay_fixed;
+        end
+        inv_rise_cycle = cycle;
         itlb_sent = 0;
         dtlb_sent = 0;
         itlb_seen = 0;
@@ -559,7 +575,7 @@ module tb_command_agent
     end
 
     // A push takes the next sequence number
-    if (write && address == CPT_REG_CMD_OP && !error && rst_n) begin
+    if (write && address == CPT_REG_CMD_OP && !error && core_run) begin
       longint unsigned header;
       longint unsigned first_page;
       longint unsigned last_page;
@@ -657,7 +673,13 @@ module tb_command_agent
       check_out_flit(ring_out_flit, ring_out_start);
       link.push_back({ring_out_start, ring_out_flit});
     end
-    if ($isunknown(ring_out_valid) && rst_n) fail("ring_out_valid unknown");
+    if ($isunknown(ring_out_valid) && core_run) fail("ring_out_valid unknown");
+    if (out_stalled && core_steady &&
+        (ring_out_valid !== 1'b1 || {ring_out_start, ring_out_flit} !== out_stalled_flit)) begin
+      fail("ring flit withdrawn or changed before ring_out_ready");
+    end
+    out_stalled = ring_out_valid === 1'b1 && !ring_out_ready && core_run;
+    out_stalled_flit = {ring_out_start, ring_out_flit};
 
     // A flit offered stays offered until taken
     if (!(ring_in_valid && ring_in_ready !== 1'b1)) begin
@@ -717,11 +739,17 @@ module tb_command_agent
     end
   endfunction
 
-  // Reset
-  always @(negedge rst_n) begin
-    lose_all();
-    clear_staged();
-    out_flit_index = 0;
+  // Reset, at the first edge at which the block is in reset
+  bit in_reset = 1'b1;
+
+  always @(posedge clk) begin
+    if (!core_run && !in_reset) begin
+      lose_all();
+      clear_staged();
+      out_flit_index = 0;
+      resets_seen++;
+    end
+    in_reset = !core_run;
   end
 
 endmodule

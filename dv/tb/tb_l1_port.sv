@@ -7,7 +7,8 @@ module tb_l1_port
   parameter string NAME = "itlb"
 ) (
   input  logic            clk,
-  input  logic            rst_n,
+  input  logic            core_run,
+  input  logic            core_steady,
   input  longint unsigned cycle,
   input  context_t        context_prev,
   output logic            req_valid,
@@ -24,6 +25,7 @@ module tb_l1_port
   int unsigned     valid_percent;
   int unsigned     ready_percent;
   int unsigned     ready_stall_max;
+  bit              ready_hold;
   longint unsigned response_bound;
   bit              log_accepts;
 
@@ -70,6 +72,7 @@ module tb_l1_port
     valid_percent = 100;
     ready_percent = 100;
     ready_stall_max = 4;
+    ready_hold = 0;
     response_bound = 4000;
     log_accepts = 0;
     presenting = 0;
@@ -166,7 +169,7 @@ module tb_l1_port
     longint unsigned junk;
 
     free_tags.delete();
-    if (!rst_n) begin
+    if (!core_run) begin
       // Reset loses every accepted request
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (busy[t]) dropped++;
@@ -201,7 +204,7 @@ module tb_l1_port
 
       // Response
       if ($isunknown(resp_valid)) fail($sformatf("%s resp_valid unknown", NAME));
-      if (stalled_prev && (resp_valid !== 1'b1 || resp !== resp_prev)) begin
+      if (stalled_prev && core_steady && (resp_valid !== 1'b1 || resp !== resp_prev)) begin
         fail($sformatf("%s response changed while stalled: was %s", NAME, resp_text(resp_prev)));
       end
       if (resp_valid === 1'b1) begin
@@ -235,7 +238,7 @@ module tb_l1_port
     end
 
     // Next request, never depending on ready
-    if (!presenting && rst_n && pending.size() > 0 && chance(valid_percent)) begin
+    if (!presenting && core_run && pending.size() > 0 && chance(valid_percent)) begin
       for (int t = 0; t < NUM_TAGS; t++) if (!busy[t]) free_tags.push_back(t);
       if (free_tags.size() > 0) begin
         tb_item_t item;
@@ -252,8 +255,10 @@ module tb_l1_port
     end
     req_valid <= presenting;
 
-    // Response backpressure with a bounded stall
-    if (chance(ready_percent) || ready_stall >= ready_stall_max) begin
+    // Response backpressure with a bounded stall, unless the test holds ready low
+    if (ready_hold) begin
+      resp_ready <= 0;
+    end else if (chance(ready_percent) || ready_stall >= ready_stall_max) begin
       resp_ready <= 1;
       ready_stall = 0;
     end else begin

@@ -14,14 +14,17 @@ module tb_top;
   localparam longint unsigned TABLE_BASE = 64'h0000_0080_0000_0000;
   localparam longint unsigned TABLE_LIMIT = 64'h0000_0080_1000_0000;
 
-  // Clock, resets, cycle count
+  // Clock, resets, cycle count. Rising edges fall on odd multiples of HALF_PERIOD.
+  localparam int HALF_PERIOD = 5;
+  localparam int SETUP_WINDOW = 0;
+
   logic            clk = 1'b0;
   logic            rst_n;
   logic            axi_rst_n;
   longint unsigned cycle;
   longint unsigned max_cycles;
 
-  always #5 clk = ~clk;
+  always #HALF_PERIOD clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -150,10 +153,31 @@ module tb_top;
     .irq            (irq)
   );
 
+  // Both resets as the block's synchronizers pass them on
+  logic core_run;
+  logic core_steady;
+  logic link_run;
+  logic link_steady;
+
+  tb_core_reset #(.SETUP_WINDOW(SETUP_WINDOW)) u_core_reset (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .run   (core_run),
+    .steady(core_steady)
+  );
+
+  tb_core_reset #(.SETUP_WINDOW(SETUP_WINDOW)) u_link_reset (
+    .clk   (clk),
+    .rst_n (axi_rst_n),
+    .run   (link_run),
+    .steady(link_steady)
+  );
+
   // L1 ports and memory
   tb_l1_port #(.NAME("itlb")) u_itlb (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .core_run    (core_run),
+    .core_steady (core_steady),
     .cycle       (cycle),
     .context_prev(context_prev),
     .req_valid   (itlb_req_valid),
@@ -166,7 +190,8 @@ module tb_top;
 
   tb_l1_port #(.NAME("dtlb")) u_dtlb (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .core_run    (core_run),
+    .core_steady (core_steady),
     .cycle       (cycle),
     .context_prev(context_prev),
     .req_valid   (dtlb_req_valid),
@@ -179,7 +204,8 @@ module tb_top;
 
   tb_command_agent u_cmd (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .core_run      (core_run),
+    .core_steady   (core_steady),
     .cycle         (cycle),
     .ctx           (ctx),
     .node_id       (node_strap),
@@ -215,7 +241,7 @@ module tb_top;
   tb_axi_slave u_axi (
     .clk      (clk),
     .axi_rst_n(axi_rst_n),
-    .rst_n    (rst_n),
+    .core_run (core_run),
     .cycle    (cycle),
     .arvalid  (axi_arvalid),
     .arready  (axi_arready),
@@ -235,18 +261,9 @@ module tb_top;
   );
 
   // Reset and quiet-output checks
-  int unsigned core_edges;
-  int unsigned link_edges;
-  logic ar_pending_before = 1'b0;
-
-  // Whether an address was on AR when rst_n fell, until it is accepted
-  always @(negedge rst_n) begin
-    ar_pending_before = axi_arvalid === 1'b1;
-  end
-
-  always @(posedge clk) begin
-    if (axi_arvalid === 1'b1 && axi_arready === 1'b1) ar_pending_before <= 1'b0;
-  end
+  logic core_run_prev = 1'b0;
+  logic link_run_prev = 1'b0;
+  logic ar_open = 1'b0;
 
   always @(posedge clk) begin
     logic [12:0] handshakes;
@@ -254,35 +271,54 @@ module tb_top;
                   fence_done, l1_inv_valid, axi_arvalid, axi_rready, pready, ring_in_ready,
                   ring_out_valid, irq};
 
-    // The synchronizer releases the block two edges after rst_n rises. The first edge of the
-    // run is skipped: from a random start the synchronizer output may already be low, so the
-    // fall of rst_n gives the flops behind it no edge, and they take reset at this clock edge.
     // An address presented before a reset of rst_n alone stays valid until ARREADY, as AXI
-    // requires, but no new one may appear while in reset.
-    if (axi_rst_n && ar_pending_before && axi_arvalid === 1'b1) begin
-      handshakes[5] = 1'b0;
-    end
+    // requires, but no new one may appear while in reset. The first two edges of the run are
+    // skipped, because the synchronizers start from unknown or random values.
+    if (axi_rst_n && ar_open && axi_arvalid === 1'b1) handshakes[5] = 1'b0;
 
-    if ((!rst_n || core_edges < 2) && cycle != 0) begin
+    if (!core_run && cycle >= 2) begin
       if (handshakes !== '0) begin
         fail($sformatf("output high or unknown in reset: itlb_req_ready %b dtlb_req_ready %b itlb_resp_valid %b dtlb_resp_valid %b fence_ready %b fence_done %b l1_inv_valid %b arvalid %b rready %b pready %b ring_in_ready %b ring_out_valid %b irq %b",
                        itlb_req_ready, dtlb_req_ready, itlb_resp_valid, dtlb_resp_valid,
                        fence_ready, fence_done, l1_inv_valid, axi_arvalid, axi_rready, pready,
                        ring_in_ready, ring_out_valid, irq));
       end
-    end else if (axi_rst_n && core_edges >= 3 && link_edges >= 3 && axi_rready !== 1'b1) begin
-      // A registered rready first rises on the edge after the synchronizers release
+    end else if (core_run && !core_run_prev && cycle >= 2) begin
+      // The readies rise in the cycle after the synchronizer releases
+      if ({axi_rready, pready, fence_ready, ring_in_ready} !== '0) begin
+        fail($sformatf("ready high or unknown in the cycle the reset synchronizer releases: rready %b pready %b fence_ready %b ring_in_ready %b",
+                       axi_rready, pready, fence_ready, ring_in_ready));
+      end
+    end else if (core_run && core_run_prev && link_run && link_run_prev && axi_rready !== 1'b1) begin
       fail("axi_rready low out of reset");
     end
 
-    core_edges <= !rst_n ? 0 : (core_edges < 3 ? core_edges + 1 : core_edges);
-    link_edges <= !axi_rst_n ? 0 : (link_edges < 3 ? link_edges + 1 : link_edges);
+    ar_open <= axi_rst_n && axi_arvalid === 1'b1 && axi_arready !== 1'b1 && (core_run || ar_open);
+    core_run_prev <= core_run;
+    link_run_prev <= link_run;
 
     if (cycle > max_cycles) begin
       fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
       $fatal(1, "TEST FAILED: watchdog");
     end
   end
+
+  // Outputs that running neighbours sample change only at a rising edge of clk
+  bit          edge_watch = 0;
+  int unsigned off_edge_changes = 0;
+
+  function automatic void check_on_edge(string name, logic value);
+    if (edge_watch && $time % (2 * HALF_PERIOD) != HALF_PERIOD) begin
+      off_edge_changes++;
+      fail($sformatf("%s changed to %b between rising edges, %0d time units after the last one",
+                     name, value, ($time - HALF_PERIOD) % (2 * HALF_PERIOD)));
+    end
+  endfunction
+
+  always @(axi_rready) check_on_edge("axi_rready", axi_rready);
+  always @(axi_arvalid) check_on_edge("axi_arvalid", axi_arvalid);
+  always @(ring_out_valid) check_on_edge("ring_out_valid", ring_out_valid);
+  always @(ring_in_ready) check_on_edge("ring_in_ready", ring_in_ready);
 
   // Helpers
 
@@ -1741,7 +1777,7 @@ module tb_top;
                  u_axi.owed_count(), outstanding());
         rst_n = 0;
         ctx = round % 2 == 0 ? context_b : context_a;
-        repeat (rand_range(1, 6)) @(negedge clk);
+        repeat (rand_range(3, 8)) @(negedge clk);
         rst_n = 1;
         resets_done++;
       end
@@ -2525,7 +2561,7 @@ module tb_top;
       rst_n = 0;
       u_itlb.flush();
       u_dtlb.flush();
-      repeat (rand_range(1, 6)) @(negedge clk);
+      repeat (rand_range(3, 8)) @(negedge clk);
       rst_n = 1;
       repeat (4) @(negedge clk);
       traffic_paused = 0;
@@ -3824,8 +3860,6 @@ module tb_top;
     walk_reads_max = 4;
     ctx = '0;
     context_prev = '0;
-    core_edges = 0;
-    link_edges = 0;
     switches_with_outstanding = 0;
     traffic_paused = 0;
     random_mix = 0;

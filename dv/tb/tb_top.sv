@@ -3842,6 +3842,280 @@ module tb_top;
     end
   endtask
 
+  // Core reset between clock edges
+
+  localparam int TRIGGER_RLAST = 0;
+  localparam int TRIGGER_BEAT = 1;
+  localparam int TRIGGER_AR = 2;
+  localparam int TRIGGER_FLIT = 3;
+  localparam int TRIGGER_ANY = 4;
+  localparam int NUM_TRIGGERS = 5;
+
+  bit          ring_pause;
+  bit          ring_stop;
+  bit          ring_pushing;
+  bit          ring_done;
+  int unsigned trigger_hits[NUM_TRIGGERS];
+  int unsigned beats_in_reset_cycles;
+
+  // Queue commands keep flits moving on ring_out and, through the loop, on ring_in
+  task automatic ring_traffic(int unsigned asid);
+    int unsigned seq;
+    longint unsigned vpn;
+    while (!ring_stop) begin
+      repeat (rand_range(20, 120)) @(negedge clk);
+      if (ring_pause || ring_stop || !core_run || u_cmd.open_commands() >= 2) continue;
+      ring_pushing = 1;
+      case (rand_range(0, 2))
+        0: u_cmd.push_command(OP_INV_ASID, 0, asid, 0, 0, 0, 0, 0, seq);
+        1: begin
+          vpn = space_vpn[rand_range(0, space_vpn.size() - 1)];
+          u_cmd.push_command(OP_INV_RANGE, 0, asid, 0, 0, 0, va_of(vpn), 0, seq);
+        end
+        default: u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+      endcase
+      ring_pushing = 0;
+    end
+    ring_done = 1;
+  endtask
+
+  // Wait for a cycle in which the chosen transfer is offered, and assert rst_n alone offset
+  // time units after the rising edge that starts it. The APB is kept idle around the reset,
+  // because pready is low in reset and an access would fail.
+  task automatic reset_in_cycle(int trigger, int unsigned offset);
+    bit found;
+    bit owed_at_fall[NUM_AXI_IDS];
+    int unsigned done_at_fall[NUM_AXI_IDS];
+    longint unsigned fall_cycle;
+    int unsigned waited;
+
+    // One more command just before the wait, so that flits are on the loop at the fall
+    ring_pause = 1;
+    while (ring_pushing) @(negedge clk);
+    if (core_run && u_cmd.open_commands() < 3) begin
+      int unsigned seq;
+      u_cmd.push_command(OP_INV_RANGE, 0, 16'h61, 0, 0, 0,
+                         va_of(space_vpn[rand_range(0, space_vpn.size() - 1)]), 0, seq);
+    end
+    found = 0;
+    for (waited = 0; waited < 3000 && !found; waited++) begin
+      @(posedge clk);
+      #1;
+      case (trigger)
+        TRIGGER_RLAST: found = axi_rvalid && axi_rlast && axi_rready === 1'b1;
+        TRIGGER_BEAT: found = axi_rvalid && axi_rready === 1'b1;
+        TRIGGER_AR: found = axi_arvalid === 1'b1;
+        TRIGGER_FLIT: found = ring_out_valid === 1'b1 || ring_in_valid;
+        default: found = 1;
+      endcase
+    end
+    if (found) trigger_hits[trigger]++;
+    if (offset > 1) #(offset - 1);
+    for (int id = 0; id < NUM_AXI_IDS; id++) begin
+      owed_at_fall[id] = u_axi.owed[id];
+      done_at_fall[id] = u_axi.done_by_id[id];
+    end
+    fall_cycle = cycle;
+    rst_n = 0;
+    $display("cycle %0d: rst_n falls %0d time units after the rising edge (trigger %0d %s), %0d AXI reads owed, %0d requests outstanding",
+             cycle, offset, trigger, found ? "found" : "not found", u_axi.owed_count(),
+             outstanding());
+
+    // Beats taken after the fall, in the two cycles the block still runs
+    for (int k = 0; k < 2; k++) begin
+      @(posedge clk);
+      if (axi_rvalid && axi_rready === 1'b1) beats_in_reset_cycles++;
+    end
+
+    // Held for four to seven rising edges, released between edges outside the setup window
+    repeat (rand_range(2, 5)) @(posedge clk);
+    #(rand_range(2, 2 * HALF_PERIOD - 2));
+    rst_n = 1;
+    while (!core_run) @(negedge clk);
+    repeat (3) @(negedge clk);
+    ring_pause = 0;
+
+    // Every read owed at the fall ends with its last beat
+    waited = 0;
+    for (int id = 0; id < NUM_AXI_IDS; id++) begin
+      while (owed_at_fall[id] && u_axi.done_by_id[id] == done_at_fall[id] && waited < 5000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (owed_at_fall[id] && u_axi.done_by_id[id] == done_at_fall[id]) begin
+        fail($sformatf("read on AXI ID %0d owed at the reset of cycle %0d never took its last beat",
+                       id, fall_cycle));
+      end
+    end
+  endtask
+
+  task automatic test_reset_between_edges();
+    int unsigned offsets[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 9, 3, 9, 7, 9};
+    int unsigned ids_before[NUM_AXI_IDS];
+    int unsigned resets_before;
+    root_a = new_table();
+    plan_space(8, 24, 6);
+    map_space(root_a, 8, 0);
+    set_context(s_context(16'h61, root_a));
+    set_traffic_knobs(90, 80, 80, 70, 4, 24);
+    for (int t = 0; t < NUM_TRIGGERS; t++) trigger_hits[t] = 0;
+    beats_in_reset_cycles = 0;
+    ring_pause = 0;
+    ring_stop = 0;
+    ring_pushing = 0;
+    ring_done = 0;
+    resets_before = u_cmd.resets_seen;
+    edge_watch = 1;
+
+    fork
+      ring_traffic(16'h61);
+    join_none
+    run_traffic(200);
+
+    for (int round = 0; round < offsets.size(); round++) begin
+      fork
+        run_traffic(rand_range(200, 400));
+        begin
+          repeat (rand_range(20, 80)) @(negedge clk);
+          reset_in_cycle(round % NUM_TRIGGERS, offsets[round]);
+        end
+      join
+    end
+
+    // The block goes on with every AXI ID after the last reset
+    for (int id = 0; id < NUM_AXI_IDS; id++) ids_before[id] = u_axi.ar_by_id[id];
+    ring_stop = 1;
+    run_traffic(600);
+    while (!ring_done) @(negedge clk);
+    edge_watch = 0;
+
+    $display("resets %0d, triggers found: RLAST %0d, beat %0d, AR %0d, ring flit %0d; %0d beats taken in the cycles after a fall; ARs per ID after the last reset: %0d %0d %0d %0d; %0d purge markers",
+             u_cmd.resets_seen - resets_before, trigger_hits[TRIGGER_RLAST],
+             trigger_hits[TRIGGER_BEAT], trigger_hits[TRIGGER_AR], trigger_hits[TRIGGER_FLIT],
+             beats_in_reset_cycles, u_axi.ar_by_id[0] - ids_before[0],
+             u_axi.ar_by_id[1] - ids_before[1], u_axi.ar_by_id[2] - ids_before[2],
+             u_axi.ar_by_id[3] - ids_before[3], u_cmd.markers_seen);
+    if (u_cmd.resets_seen - resets_before != offsets.size()) begin
+      fail($sformatf("%0d of %0d core resets seen", u_cmd.resets_seen - resets_before,
+                     offsets.size()));
+    end
+    if (trigger_hits[TRIGGER_RLAST] == 0 || trigger_hits[TRIGGER_AR] == 0 ||
+        trigger_hits[TRIGGER_FLIT] == 0) begin
+      fail("a reset trigger (RLAST beat, AR, ring flit) was never found");
+    end
+    if (u_cmd.markers_seen < offsets.size()) begin
+      fail($sformatf("%0d purge markers for %0d core resets", u_cmd.markers_seen, offsets.size()));
+    end
+  endtask
+
+  // Slow but legal L1s: acknowledges long after the L1 invalidate, and a response held back
+  // while a command waits for it
+  int unsigned ack_cycles_seen[$];
+
+  always @(posedge clk) begin
+    if (core_run && itlb_inv_ack) ack_cycles_seen.push_back(int'(cycle - u_cmd.inv_rise_cycle));
+    if (core_run && dtlb_inv_ack) ack_cycles_seen.push_back(int'(cycle - u_cmd.inv_rise_cycle));
+  end
+
+  task automatic slow_ack_fence(longint unsigned vpn, int level);
+    longint unsigned start;
+    int index;
+    move_s_leaf(root_a, 16'h71, vpn, level, VS_FLAGS_ALL);
+    ack_cycles_seen.delete();
+    start = cycle;
+    u_cmd.fence(fence_kind_e'(3), va_of(space_vpn[rand_range(0, space_vpn.size() - 1)]), 0,
+                rand_range(1, 16'hfffe), 0);
+    index = u_cmd.commands.size() - 1;
+    $display("fence kind 3: done %0d cycles after it was presented, %0d L1 acknowledges, the last %0d cycles after l1_inv_valid rose",
+             u_cmd.commands[index].done_cycle - start, ack_cycles_seen.size(),
+             ack_cycles_seen.size() > 0 ? ack_cycles_seen[$] : -1);
+    if (u_cmd.commands[index].cmd.op != OP_INV_ALL) fail("model maps fence kind 3 to another command");
+    if (ack_cycles_seen.size() != 2 || ack_cycles_seen[0] != 320 || ack_cycles_seen[1] != 320) begin
+      fail($sformatf("%0d L1 acknowledges, not both 320 cycles after l1_inv_valid rose",
+                     ack_cycles_seen.size()));
+    end
+  endtask
+
+  task automatic held_response(bit queue_command, longint unsigned vpn, int level,
+                               longint unsigned held_vpn);
+    int unsigned seq;
+    longint unsigned start;
+    int unsigned waited;
+
+    // Response produced before the bump and held by the DTLB
+    u_dtlb.ready_hold = 1;
+    push(1, make_req(held_vpn, ACCESS_LOAD, PRIV_S));
+    for (waited = 0; dtlb_resp_valid !== 1'b1 && waited < 5000; waited++) @(negedge clk);
+    if (dtlb_resp_valid !== 1'b1) fail("held response never became valid");
+
+    move_s_leaf(root_a, 16'h71, vpn, level, VS_FLAGS_ALL);
+    start = cycle;
+    if (queue_command) begin
+      u_cmd.push_command(OP_INV_ALL, 0, 0, 0, 0, 0, 0, 0, seq);
+    end else begin
+      fork
+        u_cmd.fence(FENCE_SFENCE_VMA, 0, 1, 0, 1);
+      join_none
+    end
+
+    // The ITLB keeps asking while the command waits
+    while (cycle - start < 600) begin
+      @(negedge clk);
+      if (u_itlb.pending.size() < 2 && chance(30)) push(0, random_request());
+    end
+    if (!u_cmd.fence_busy && u_cmd.open_commands() == 0) fail("command completed while a response was held");
+    u_dtlb.ready_hold = 0;
+    if (queue_command) u_cmd.wait_complete(seq);
+    else wait fork;
+    $display("%s with a response held 600 cycles: complete %0d cycles after it was issued",
+             queue_command ? "queued INV_ALL" : "SFENCE.VMA", cycle - start);
+    wait_idle();
+  endtask
+
+  task automatic test_slow_l1();
+    int index;
+    root_a = new_table();
+    plan_space(4, 8, 2);
+    map_space(root_a, 0, 0);
+    set_context(s_context(16'h71, root_a));
+    set_traffic_knobs(90, 90, 80, 80, 2, 12);
+    run_traffic(300);
+
+    // Both L1s acknowledge 320 cycles after l1_inv_valid rises
+    u_cmd.ack_delay_fixed = 319;
+    u_cmd.ack_delay_max = 320;
+    update_bound();
+    for (int round = 0; round < 2; round++) begin
+      index = rand_range(0, space_vpn.size() - 1);
+      fork
+        run_traffic(200);
+      join_none
+      repeat (rand_range(5, 40)) @(negedge clk);
+      slow_ack_fence(space_vpn[index], space_level[index]);
+      wait fork;
+      repeat (2) begin
+        push(round, make_req(space_vpn[index], ACCESS_LOAD, PRIV_S));
+        push(1 - round, make_req(space_vpn[index], ACCESS_STORE, PRIV_S));
+      end
+      wait_idle();
+    end
+    u_cmd.ack_delay_fixed = -1;
+    u_cmd.ack_delay_max = 4;
+    update_bound();
+
+    // A DTLB response held 600 cycles while a fence and a queued command wait for it
+    for (int round = 0; round < 3; round++) begin
+      int held;
+      index = rand_range(0, space_vpn.size() - 1);
+      held = round == 2 ? index : rand_range(0, space_vpn.size() - 1);
+      held_response(round == 1, space_vpn[index], space_level[index], space_vpn[held]);
+      repeat (2) push(round % 2, make_req(space_vpn[index], ACCESS_LOAD, PRIV_S));
+      push(1, make_req(space_vpn[held], ACCESS_LOAD, PRIV_S));
+      wait_idle();
+    end
+    run_traffic(300);
+  endtask
+
   // Test sequence
 
   string       test_name;
@@ -3909,6 +4183,8 @@ module tb_top;
       "shootdown_random": test_shootdown_random(4000);
       "shootdown_reset": test_shootdown_reset();
       "shootdown_targets": test_shootdown_targets();
+      "reset_between_edges": test_reset_between_edges();
+      "slow_l1": test_slow_l1();
 `ifndef CPT_GATE_NETLIST
       "replay_bump_vs_fill": test_replay_bump_vs_fill();
       "replay_join_answering_walk": test_replay_join_answering_walk();

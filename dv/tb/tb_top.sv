@@ -271,10 +271,10 @@ module tb_top;
                   fence_done, l1_inv_valid, axi_arvalid, axi_rready, pready, ring_in_ready,
                   ring_out_valid, irq};
 
-    // An address presented before a reset of rst_n alone stays valid until ARREADY, as AXI
-    // requires, but no new one may appear while in reset. The first two edges of the run are
-    // skipped, because the synchronizers start from unknown or random values.
-    if (axi_rst_n && ar_open && axi_arvalid === 1'b1) handshakes[5] = 1'b0;
+    // An address taken by the last running edge stays valid until ARREADY through a reset of
+    // rst_n alone, and may first appear in the first reset cycle, but no later one may. The
+    // first two edges of the run are skipped, because the synchronizers start unknown.
+    if (axi_rst_n && (ar_open || core_run_prev) && axi_arvalid === 1'b1) handshakes[5] = 1'b0;
 
     if (!core_run && cycle >= 2) begin
       if (handshakes !== '0) begin
@@ -293,7 +293,8 @@ module tb_top;
       fail("axi_rready low out of reset");
     end
 
-    ar_open <= axi_rst_n && axi_arvalid === 1'b1 && axi_arready !== 1'b1 && (core_run || ar_open);
+    ar_open <= axi_rst_n && axi_arvalid === 1'b1 && axi_arready !== 1'b1 &&
+               (core_run || core_run_prev || ar_open);
     core_run_prev <= core_run;
     link_run_prev <= link_run;
 

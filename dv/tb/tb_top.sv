@@ -289,7 +289,9 @@ module tb_top;
         fail($sformatf("ready high or unknown in the cycle the reset synchronizer releases: rready %b pready %b fence_ready %b ring_in_ready %b",
                        axi_rready, pready, fence_ready, ring_in_ready));
       end
-    end else if (core_run && core_run_prev && link_run && link_run_prev && axi_rready !== 1'b1) begin
+    end else if (core_run && core_run_prev && axi_rst_n && link_run && link_run_prev &&
+                 axi_rready !== 1'b1) begin
+      // The link reset clears RREADY at once, the release goes through the synchronizer
       fail("axi_rready low out of reset");
     end
 

@@ -3955,6 +3955,7 @@ module tb_top;
   task automatic test_reset_between_edges();
     int unsigned offsets[$] = '{1, 2, 3, 4, 5, 6, 7, 8, 9, 9, 3, 9, 7, 9};
     int unsigned ids_before[NUM_AXI_IDS];
+    int unsigned ids_first[NUM_AXI_IDS];
     int unsigned resets_before;
     root_a = new_table();
     plan_space(8, 24, 6);
@@ -3974,6 +3975,7 @@ module tb_top;
       ring_traffic(16'h61);
     join_none
     run_traffic(200);
+    for (int id = 0; id < NUM_AXI_IDS; id++) ids_first[id] = u_axi.ar_by_id[id];
 
     for (int round = 0; round < offsets.size(); round++) begin
       fork
@@ -4005,6 +4007,13 @@ module tb_top;
     if (trigger_hits[TRIGGER_RLAST] == 0 || trigger_hits[TRIGGER_AR] == 0 ||
         trigger_hits[TRIGGER_FLIT] == 0) begin
       fail("a reset trigger (RLAST beat, AR, ring flit) was never found");
+    end
+    // An ID that a reset left owed in the block would never be issued again
+    for (int id = 0; id < NUM_AXI_IDS; id++) begin
+      if (ids_first[id] != 0 && u_axi.ar_by_id[id] == ids_before[id]) begin
+        fail($sformatf("AXI ID %0d, used before the first reset, is never issued after the last one",
+                       id));
+      end
     end
     if (u_cmd.markers_seen < offsets.size()) begin
       fail($sformatf("%0d purge markers for %0d core resets", u_cmd.markers_seen, offsets.size()));

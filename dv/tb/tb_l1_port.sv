@@ -33,6 +33,7 @@ module tb_l1_port
   tb_item_t        pending[$];
   bit              presenting;
   int              presenting_label;
+  bit              flush_presented;
 
   // Outstanding requests by tag
   bit              busy[NUM_TAGS];
@@ -77,6 +78,7 @@ module tb_l1_port
     log_accepts = 0;
     presenting = 0;
     presenting_label = 0;
+    flush_presented = 0;
     accepted = 0;
     checked = 0;
     dropped = 0;
@@ -116,10 +118,11 @@ module tb_l1_port
     pending.push_back(item);
   endfunction
 
-  // The L1 drops what it has not yet sent
+  // The L1 drops what it has not yet sent. A request already presented stays valid until it
+  // is taken or the reset reaches the block, which still runs for two cycles after rst_n falls.
   function automatic void flush();
     pending.delete();
-    presenting = 0;
+    flush_presented = presenting;
   endfunction
 
   function automatic int outstanding();
@@ -177,6 +180,8 @@ module tb_l1_port
         overdue[t] = 0;
       end
       stalled_prev = 0;
+      if (flush_presented) presenting = 0;
+      flush_presented = 0;
     end else begin
 
       // Request handshake
@@ -200,6 +205,7 @@ module tb_l1_port
         label_accept_cycle[presenting_label] = cycle;
         if (log_accepts) accept_log.push_back(cycle);
         presenting = 0;
+        flush_presented = 0;
       end
 
       // Response

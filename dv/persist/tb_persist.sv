@@ -135,6 +135,9 @@ module tb_persist;
   paxi_w_t         w_queue[$];
   barrier_req_t    barrier_queue[$];
   int              barrier_after[$];
+  longint unsigned barrier_not_before[$];
+  longint unsigned resp_low_first;
+  longint unsigned resp_low_last;
   int              aw_pushed;
   int              aw_accepted;
   bit              tag_owed[16];
@@ -207,6 +210,7 @@ module tb_persist;
         void'(cptp_model_l2_b(int'(l2_b.id), int'(l2_b.resp)));
         l2_bs++;
       end
+      if (barrier_resp_valid) cptp_model_barrier_resp_shown(int'(barrier_resp.tag));
       if (resp_fire) begin
         void'(cptp_model_barrier_resp(int'(barrier_resp.tag), int'(barrier_resp.error)));
         tag_owed[barrier_resp.tag] = 0;
@@ -307,14 +311,18 @@ module tb_persist;
       if (barrier_fire) begin
         void'(barrier_queue.pop_front());
         void'(barrier_after.pop_front());
+        void'(barrier_not_before.pop_front());
       end
       if (!(barrier_valid && !barrier_fire)) begin
-        barrier_valid = barrier_queue.size() != 0 && aw_accepted >= barrier_after[0];
+        barrier_valid = barrier_queue.size() != 0 && aw_accepted >= barrier_after[0] &&
+                        cycle >= barrier_not_before[0];
         if (barrier_queue.size() != 0) barrier = barrier_queue[0];
       end
 
+      // Drawn every cycle, so that a window held low keeps the seed's stimulus
       l2_bready = chance(bready_percent);
-      barrier_resp_ready = chance(resp_ready_percent);
+      barrier_resp_ready = chance(resp_ready_percent) &&
+                           !(cycle >= resp_low_first && cycle <= resp_low_last);
     end
   end
 
@@ -496,10 +504,12 @@ module tb_persist;
   endtask
 
   // A barrier is presented once every write pushed before it has its AW
-  // handshake; lag lets it go with the last few of them
-  task automatic push_barrier(input bit durable, input int lag = 0);
+  // handshake; lag lets it go with the last few of them. A directed test may
+  // name the tag and the first cycle in which it is presented.
+  task automatic push_barrier(input bit durable, input int lag = 0, input int tag = -1,
+                              input longint unsigned not_before = 0);
     barrier_req_t request;
-    int tag = -1;
+    while (tag >= 0 && tag_owed[tag]) @(negedge clk);
     while (tag < 0) begin
       int start = rand_range(0, 15);
       for (int i = 0; i < 16; i++) begin
@@ -512,6 +522,7 @@ module tb_persist;
     request.tag = 4'(tag);
     barrier_queue.push_back(request);
     barrier_after.push_back(aw_pushed - lag);
+    barrier_not_before.push_back(not_before);
   endtask
 
   task automatic wait_queue_below(input int depth);
@@ -623,6 +634,9 @@ module tb_persist;
     w_queue.delete();
     barrier_queue.delete();
     barrier_after.delete();
+    barrier_not_before.delete();
+    resp_low_first = 1;
+    resp_low_last = 0;
     aw_pushed = 0;
     aw_accepted = 0;
     foreach (tag_owed[i]) tag_owed[i] = 0;
@@ -1290,14 +1304,16 @@ module tb_persist;
     wait_idle();
   endtask
 
-  // Every tracker is busy, and the B that drains epoch 0 frees the first one.
+  // Every tracker is busy, and the B that drains epoch 0 frees the only one.
   // The held write of epoch 1 is older than a plain write that waits for a
-  // tracker, so it must reach the AW channel first, and by n+4 after that B.
+  // tracker, so it must reach the AW channel first, with mem_awvalid by n+4
+  // after that B. The model judges who takes the freed tracker as well.
   task automatic test_pick_after_drain();
     paxi_aw_t drained;
     paxi_aw_t held;
     paxi_aw_t younger;
     setup_windows();
+    cptp_model_age_check(8, 1);
     aw_gap_percent = 0;
     w_gap_percent = 0;
     bready_percent = 100;
@@ -1307,8 +1323,9 @@ module tb_persist;
     u_mem.latency_min = 300;
     for (int round = 0; round < 2; round++) begin
       longint unsigned b_cycle;
-      int held_at = -1;
-      int younger_at = -1;
+      longint unsigned held_valid = 0;
+      longint unsigned younger_valid = 0;
+      int busy = 0;
       wait_idle();
       drained = make_aw(FORM_LINE, 1);
       drained.id = 1;
@@ -1328,26 +1345,39 @@ module tb_persist;
       push_write(held);
       push_write(younger);
       wait (aw_queue.size() == 0 && w_queue.size() == 0 && barrier_queue.size() == 0);
-      mem_aw_order.delete();
-      mem_aw_cycles.delete();
       last_mem_b_cycle = 0;
-      wait (last_mem_b_cycle != 0);
-      b_cycle = last_mem_b_cycle;
-      wait (mem_aw_order.size() >= 2);
-      foreach (mem_aw_order[i]) begin
-        if (mem_aw_order[i] == held.addr && held_at < 0) held_at = i;
-        if (mem_aw_order[i] == younger.addr && younger_at < 0) younger_at = i;
+      while (last_mem_b_cycle == 0) begin
+        @(negedge clk);
+        if (u_mem.pending() > busy) busy = u_mem.pending();
       end
-      if (held_at < 0 || younger_at < 0 || younger_at < held_at) begin
-        fail($sformatf("round %0d: the held write of epoch 1 reached mem_aw at position %0d, after the younger plain write at %0d",
-                       round, held_at, younger_at));
-      end else if (mem_aw_cycles[held_at] - b_cycle > 4) begin
-        fail($sformatf("round %0d: the held write of epoch 1 had its AW handshake %0d cycles after the draining B, the specification gives n+4",
-                       round, mem_aw_cycles[held_at] - b_cycle));
+      b_cycle = last_mem_b_cycle;
+      if (busy != NUM_TRACKERS) begin
+        fail($sformatf("round %0d: only %0d writes outstanding downstream before the draining B, the case needs all %0d trackers busy",
+                       round, busy, NUM_TRACKERS));
+      end
+
+      // First mem_awvalid cycle of each, sampled like the handshake monitor
+      while (cycle <= b_cycle + 40 && held_valid == 0) begin
+        @(posedge clk);
+        if (mem_awvalid && mem_aw.addr == held.addr && held_valid == 0) held_valid = cycle;
+        if (mem_awvalid && mem_aw.addr == younger.addr && younger_valid == 0) younger_valid = cycle;
+      end
+      if (held_valid == 0) begin
+        fail($sformatf("round %0d: the held write of epoch 1 had no mem_awvalid within 40 cycles of the draining B in cycle %0d (younger plain write %s)",
+                       round, b_cycle,
+                       younger_valid == 0 ? "not issued either" : $sformatf("valid in n+%0d", younger_valid - b_cycle)));
+      end else if (held_valid - b_cycle > 4) begin
+        fail($sformatf("round %0d: the held write of epoch 1 has mem_awvalid in n+%0d after the draining B, the specification gives n+4",
+                       round, held_valid - b_cycle));
+      end
+      if (younger_valid != 0 && (held_valid == 0 || younger_valid < held_valid)) begin
+        fail($sformatf("round %0d: the younger plain write reached mem_awvalid in n+%0d, ahead of the held write of epoch 1 (issue rule 4)",
+                       round, younger_valid - b_cycle));
       end
       u_mem.release_lost();
     end
     wait_idle();
+    if (cptp_model_stat(STAT_HANDOFF_CHECKS) == 0) fail("the model judged no tracker handoff");
   endtask
 
   `include "tb_persist_control_tests.svh"
@@ -1530,6 +1560,8 @@ module tb_persist;
     last_mem_b_cycle = 0;
     last_resp_valid_cycle = 0;
     last_barrier_cycle = 0;
+    resp_low_first = 1;
+    resp_low_last = 0;
     foreach (tag_owed[i]) tag_owed[i] = 0;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME");
@@ -1608,6 +1640,8 @@ module tb_persist;
       "register_timing": test_register_timing();
       "drain_hold": test_drain_hold();
       "answer_backpressure": test_answer_backpressure();
+      "answer_order_hold": test_answer_order_hold();
+      "answer_order_ready_low": test_answer_order_ready_low();
       "burst_edges": test_burst_edges();
       "drain_meets_failure": test_drain_meets_failure();
       "watchdog_meets_b": test_watchdog_meets_b();

@@ -229,6 +229,79 @@
     run_random(writes_per_test, 0);
   endtask
 
+  // Quiet ports with a fixed B latency, for the answer-order cases
+  task automatic exact_timing(input int latency);
+    aw_gap_percent = 0;
+    w_gap_percent = 0;
+    bready_percent = 100;
+    resp_ready_percent = 100;
+    u_mem.aw_ready_percent = 100;
+    u_mem.w_ready_percent = 100;
+    u_mem.fixed_latency = 1;
+    u_mem.latency_min = latency;
+    u_mem.long_percent = 0;
+  endtask
+
+  // Four DURABLE barriers are open when their first epoch's only write fails,
+  // so all four hold-entry answers are ready in one cycle. A DURABLE barrier
+  // accepted in hold becomes ready while they still leave, and must wait for
+  // them. Its handshake is stepped across the cycles in which they leave.
+  task automatic test_answer_order_hold();
+    setup_windows();
+    exact_timing(30);
+    for (int offset = 0; offset < 6; offset++) begin
+      paxi_aw_t failing = make_aw(FORM_LINE, 1);
+      failing.id = 1;
+      u_mem.address_resp[failing.addr] = RESP_SLVERR;
+      push_write(failing);
+      for (int tag = 0; tag < 4; tag++) push_barrier(1, 0, tag);
+      while (!cptp_model_hold()) @(negedge clk);
+      push_barrier(1, 0, 4, cycle + offset);
+      wait_idle();
+
+      // Out of hold for the next offset
+      reg_write("ERROR_LOG", 32'h8000_0000);
+      reg_write("IRQ_STATUS", 32'h1F);
+      reg_write("COMMAND", 32'h1);
+      resumes++;
+      u_mem.address_resp.delete();
+      repeat (2) @(negedge clk);
+    end
+    if (cptp_model_stat(STAT_ANSWER_ORDER_CHECKS) == 0) begin
+      fail("no answer became ready while an earlier one waited for the port");
+    end
+  endtask
+
+  // A DURABLE answer becomes ready in n+3 after the B that drains its epoch.
+  // Two ORDER barriers follow it in consecutive cycles while
+  // barrier_resp_ready is low for two cycles, so the first ORDER answer
+  // waits and the second becomes ready behind it. The window is stepped
+  // across the DURABLE answer's cycle.
+  task automatic test_answer_order_ready_low();
+    setup_windows();
+    exact_timing(30);
+    for (int offset = 0; offset < 4; offset++) begin
+      paxi_aw_t slow = make_aw(FORM_LINE, 1);
+      int bs_before = u_mem.b_cycle.size();
+      longint unsigned durable_ready;
+      slow.id = 2;
+      push_write(slow);
+      push_barrier(1, 0, 1);
+      while (u_mem.b_cycle.size() == bs_before) @(negedge clk);
+      durable_ready = u_mem.b_cycle[$] + 3;
+      resp_low_first = durable_ready - 1 + offset;
+      resp_low_last = durable_ready + offset;
+      push_barrier(0, 0, 3, durable_ready - 1 + offset);
+      push_barrier(0, 0, 4, durable_ready + offset);
+      wait_idle();
+      resp_low_first = 1;
+      resp_low_last = 0;
+    end
+    if (cptp_model_stat(STAT_ANSWER_ORDER_CHECKS) == 0) begin
+      fail("no answer became ready while an earlier one waited for the port");
+    end
+  endtask
+
   // Every malformed rule at its boundary, next to the legal form beside it
   task automatic test_burst_edges();
     paxi_aw_t aw;

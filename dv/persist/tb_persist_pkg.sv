@@ -9,6 +9,7 @@ package tb_persist_pkg;
                                                    int strb, int unsigned rdata, int slverr);
   import "DPI-C" function int cptp_model_l2_b(int id, int resp);
   import "DPI-C" function int cptp_model_barrier_resp(int tag, int error);
+  import "DPI-C" function void cptp_model_barrier_resp_shown(int tag);
   import "DPI-C" function int cptp_model_mem_aw(int id, longint unsigned addr, int len, int size,
                                                 int burst, int lock, int cache, int prot, int qos);
   import "DPI-C" function int cptp_model_mem_w(longint unsigned data_lo, longint unsigned data_hi,
@@ -64,6 +65,9 @@ package tb_persist_pkg;
   localparam int STAT_ERROR_BS = 12;
   localparam int STAT_UNEXPECTED_BS = 13;
   localparam int STAT_AGE_CHECKS = 14;
+  localparam int STAT_ANSWER_ORDER_CHECKS = 15;
+  localparam int STAT_HANDOFF_CHECKS = 16;
+  localparam int STAT_HOLD_READY_CHECKS = 17;
 
   // B responses that the memory sends on purpose. STRAY_SAFE waits until
   // its ID has no write outstanding downstream and none that the block may

@@ -61,6 +61,8 @@
 /* Tracker overhead k of the rate figure */
 #define TRACKER_OVERHEAD 3
 
+#define NEVER_KNOWN UINT64_MAX
+
 enum { CONSUMER_PORT = 0, CONSUMER_DRAIN = 1 };
 
 typedef struct {
@@ -106,6 +108,10 @@ typedef struct {
     int expect_error;
     uint64_t deadline;
     int order_strict; /* ORDER answer owed in the cycle after its handshake */
+    uint64_t ready_lo; /* first and last cycle in which the answer can become ready */
+    uint64_t ready_hi; /* NEVER_KNOWN where the specification gives no bound */
+    int in_hold;       /* accepted in hold */
+    uint64_t shown;    /* first cycle its answer was valid on barrier_resp, 0 not yet */
 } barrier_t;
 
 static struct {
@@ -165,6 +171,20 @@ static struct {
     int age_slack;
     int age_strict;
     uint64_t last_aw_cycle;
+
+    /* exact timing of D after a B that empties it */
+    int b_emptied;
+    uint64_t b_emptied_epoch;
+    uint64_t b_emptied_cycle;
+    uint64_t d_visible_cycle;
+    int d_visible_exact;
+    uint64_t l2_b_cycle;
+
+    /* tracker handoff after every tracker was busy */
+    int handoff;                /* 0 off, 1 waiting for the free cycle, 2 judged */
+    uint64_t handoff_free_cycle;
+    uint64_t handoff_seq;       /* oldest write that could take the tracker */
+    int handoff_has_candidate;
 
     /* IRQ_STATUS bits and the log against W1C clears */
     uint64_t irq_event_cycle[NUM_IRQ_BITS]; /* cycle + 1 of the last event, 0 none */
@@ -334,6 +354,12 @@ static int port_entries_held(int upper)
     int unanswered = 0;
     for (int i = 0; i < m.queue_count; i++) {
         const barrier_t *b = &m.queue[i];
+        if (upper && b->in_hold && !b->answered && b->consumer == CONSUMER_PORT) {
+            /* a barrier accepted in hold whose answer still waits keeps an
+               entry after RESUME */
+            unanswered++;
+            continue;
+        }
         if (!b->entry || b->consumer != CONSUMER_PORT) continue;
         if (b->open) open++;
         else if (!b->answered) unanswered++;
@@ -558,6 +584,7 @@ int cptp_model_l2_b(int id, int resp)
     write_t *w;
     int expect;
     activity();
+    m.l2_b_cycle = m.cycle;
     if (index < 0) return fail("upstream B for ID %d with no write of that ID owed", id);
     w = &m.live[index];
     if (w->beats_in < w->beats) {
@@ -608,6 +635,39 @@ static void drain_complete(int error)
     m.stat[CPTP_STAT_DRAINS]++;
 }
 
+/* An answer that waits for the port goes before any answer that became
+   ready later. Only waiting answers whose last possible ready cycle is before
+   the leaving answer's first are judged, so an answer whose readiness the
+   specification does not fix is never taken as the waiting one. */
+static void check_answer_order(const barrier_t *leaving)
+{
+    for (int i = 0; i < m.queue_count; i++) {
+        const barrier_t *waiting = &m.queue[i];
+        if (waiting == leaving || waiting->consumer != CONSUMER_PORT || waiting->answered) continue;
+        if (waiting->ready_hi != NEVER_KNOWN && waiting->ready_hi < leaving->ready_lo) {
+            m.stat[CPTP_STAT_ANSWER_ORDER_CHECKS]++;
+            fail("barrier answer order: tag %d (ready in cycle %llu) left while tag %d, ready by cycle %llu, still waited for the port",
+                 leaving->tag, (unsigned long long)leaving->ready_lo, waiting->tag,
+                 (unsigned long long)waiting->ready_hi);
+        } else if (leaving->ready_hi != NEVER_KNOWN && waiting->ready_lo > leaving->ready_hi &&
+                   waiting->ready_hi <= m.cycle) {
+            m.stat[CPTP_STAT_ANSWER_ORDER_CHECKS]++;
+        }
+    }
+}
+
+void cptp_model_barrier_resp_shown(int tag)
+{
+    for (int i = 0; i < m.queue_count; i++) {
+        barrier_t *b = &m.queue[i];
+        if (b->consumer == CONSUMER_PORT && !b->answered && b->tag == tag) {
+            if (b->shown == 0) b->shown = m.cycle;
+            return;
+        }
+    }
+    fail("barrier_resp_valid with tag %d, and no barrier with that tag owes an answer", tag);
+}
+
 int cptp_model_barrier_resp(int tag, int error)
 {
     int found = -1;
@@ -621,6 +681,11 @@ int cptp_model_barrier_resp(int tag, int error)
     }
     if (found < 0) return fail("barrier response with tag %d, and no barrier with that tag owes one", tag);
     b = &m.queue[found];
+    if (m.cycle < b->ready_lo) {
+        fail("barrier tag %d answered in cycle %llu, before cycle %llu in which the specification makes its answer ready",
+             tag, (unsigned long long)m.cycle, (unsigned long long)b->ready_lo);
+    }
+    check_answer_order(b);
     if (b->kind == CPTP_BARRIER_ORDER) {
         if (error) fail("ORDER barrier tag %d answered ERROR", tag);
     } else if (!b->due) {
@@ -660,6 +725,16 @@ int cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int l
                     id, (unsigned long long)addr);
     }
     w = &m.live[index];
+    if (m.handoff == 2 && w->seq > m.handoff_seq) {
+        const write_t *o = NULL;
+        for (int i = 0; i < m.live_count; i++) {
+            if (m.live[i].seq == m.handoff_seq) o = &m.live[i];
+        }
+        fail("issue order: write ID %d addr %#llx took the tracker freed in cycle %llu while the older write ID %d addr %#llx could be issued in that cycle",
+             id, (unsigned long long)addr, (unsigned long long)m.handoff_free_cycle, o ? o->id : -1,
+             o ? (unsigned long long)o->addr : 0ULL);
+    }
+    m.handoff = 0;
     if (m.age_slack > 0) {
         m.stat[CPTP_STAT_AGE_CHECKS]++;
         for (int i = 0; i < index; i++) {
@@ -778,6 +853,26 @@ static void enter_hold(uint64_t epoch, uint64_t cycle, int slack)
 
 static void expire(write_t *timed);
 
+/* Tracker handoff. When every tracker holds a forwarded write and none has
+   its B, a downstream B in cycle n of the oldest write of its ID is loaded
+   into the free upstream B register in n+1, so exactly one tracker is free
+   from n+2. The write that takes it must be the oldest that may be issued in
+   n+2 (issue rule 4). Anything that could make the free cycle or the
+   candidates uncertain (a local answer, a B waiting to go upstream, hold)
+   leaves the case unjudged. */
+static void arm_handoff(const write_t *w)
+{
+    if (m.age_slack == 0 || m.handoff != 0 || m.hold || m.hold_pending) return;
+    if (trackers_issued() != NUM_TRACKERS || trackers_upper() != trackers_issued()) return;
+    if (oldest_of_id(w->id) != (int)(w - m.live)) return;
+    for (int i = 0; i < m.live_count; i++) {
+        if (&m.live[i] != w && m.live[i].b_done) return;
+        if (m.live[i].undecided) return;
+    }
+    m.handoff = 1;
+    m.handoff_free_cycle = m.cycle + 2;
+}
+
 int cptp_model_mem_b(int id, int resp)
 {
     write_t *w = NULL;
@@ -820,8 +915,14 @@ int cptp_model_mem_b(int id, int resp)
         expire(w);
         return m.failures;
     }
+    arm_handoff(w);
     if (w->persistent && !w->released) {
         m.owed[epoch_index(w->epoch)]--;
+        if (m.owed[epoch_index(w->epoch)] == 0 && w->epoch == m.d && m.d < m.e) {
+            m.b_emptied = 1;
+            m.b_emptied_epoch = w->epoch;
+            m.b_emptied_cycle = m.cycle;
+        }
         if (resp >= CPTP_RESP_SLVERR) {
             m.flag[epoch_index(w->epoch)] = 1;
             set_irq(CPTP_IRQ_WRITE_ERROR);
@@ -947,12 +1048,26 @@ int cptp_model_barrier(int kind, int tag)
     b = new_barrier(CONSUMER_PORT, kind, tag);
     if (b == NULL) return m.failures;
     b->order_strict = kind == CPTP_BARRIER_ORDER;
+
+    /* ORDER answers, and every answer in hold, are ready in the next cycle.
+       A DURABLE answer outside hold gets its cycle when D passes its epoch. */
+    b->ready_lo = m.cycle + 1;
+    b->ready_hi = kind == CPTP_BARRIER_ORDER ? m.cycle + 1 : NEVER_KNOWN;
     if (m.hold) {
+        b->in_hold = 1;
         b->due = 1;
         b->expect_error = kind == CPTP_BARRIER_DURABLE;
         b->deadline_set = 1;
         b->deadline = m.cycle + 3;
         b->order_strict = 1;
+        b->ready_hi = m.cycle + 1;
+        /* The model starts a watchdog hold a cycle early and the expiry
+           itself may be earlier in the block, so a DURABLE barrier in the
+           first cycles of such a hold may be an open entry there instead,
+           answered at hold entry */
+        if (kind == CPTP_BARRIER_DURABLE && m.hold_slack > 0 && m.cycle <= m.hold_start + 1) {
+            b->ready_hi = m.cycle + 3;
+        }
     } else {
         b->open = 1;
         b->entry = 1;
@@ -1163,6 +1278,16 @@ static void apply_hold(void)
             b->expect_error = 1;
             b->deadline_set = 1;
             b->deadline = m.cycle + 3;
+            /* Ready in the cycle after hold is in effect. After a failing B
+               in n that is n+3, and this runs at the end of n+1. A watchdog
+               hold starts here at the end of the model's expiry cycle, which
+               is no earlier than the block's, so only a last cycle is known. */
+            if (m.hold_slack == 0) {
+                b->ready_lo = m.cycle + 2;
+                b->ready_hi = m.cycle + 2;
+            } else {
+                b->ready_hi = m.cycle + 3;
+            }
         } else if (b->answered) {
             remove_barrier(i--);
         }
@@ -1173,10 +1298,21 @@ static void apply_hold(void)
    begin keeps D short of the failed epoch and its entries get hold answers */
 static void advance_drained(void)
 {
+    int first = 1;
     while (m.d < m.e && m.owed[epoch_index(m.d)] == 0 &&
            !(m.hold_pending && m.d >= m.hold_pending_epoch)) {
         uint64_t passed_epoch = m.d;
         int steps = (int)(m.e - m.d);
+
+        /* A B in n that empties closed epoch D moves D by n+2, and a
+           DURABLE answer waiting on it is ready in n+3. The specification
+           gives no exact cycle for a pass by the count-zero rule, so those
+           answers get only their first possible cycle. */
+        int exact = first && m.b_emptied && m.b_emptied_cycle == m.cycle &&
+                    m.b_emptied_epoch == passed_epoch;
+        first = 0;
+        m.d_visible_exact = exact;
+        m.d_visible_cycle = m.cycle + 2;
         m.sticky[CONSUMER_PORT] |= m.flag[epoch_index(passed_epoch)];
         m.sticky[CONSUMER_DRAIN] |= m.flag[epoch_index(passed_epoch)];
         for (int i = 0; i < m.queue_count; i++) {
@@ -1193,6 +1329,10 @@ static void advance_drained(void)
                 b->due = 1;
                 b->expect_error = m.sticky[CONSUMER_PORT];
                 m.sticky[CONSUMER_PORT] = 0;
+                if (exact && b->accept_cycle < m.cycle) {
+                    b->ready_lo = m.cycle + 3;
+                    b->ready_hi = m.cycle + 3;
+                }
                 (void)steps;
             } else if (b->answered) {
                 remove_barrier(i--);
@@ -1202,6 +1342,7 @@ static void advance_drained(void)
         m.d++;
         epoch_activity();
     }
+    m.b_emptied = 0;
 
     /* deadlines run from the late pointer */
     while (m.d_late < m.d && m.owed[epoch_index(m.d_late)] == 0 && m.late[epoch_index(m.d_late)] == 0) {
@@ -1281,6 +1422,52 @@ static void expire(write_t *timed)
     }
 }
 
+/* At the end of the cycle before the tracker is free, the writes that may
+   be issued in the free cycle are known: every beat in by now, every earlier
+   write of the ID issued, and a persistent write's epoch equal to D there.
+   D is taken as there when a B moved it exactly in time, or when it has not
+   moved for CPTP_ISSUE_BOUND cycles, because the specification fixes no
+   cycle for a move by the count-zero rule. */
+static void judge_handoff(void)
+{
+    uint64_t free_cycle = m.handoff_free_cycle;
+    int d_there = (m.d_visible_exact && m.d_visible_cycle <= free_cycle) ||
+                  m.d_visible_cycle + CPTP_ISSUE_BOUND <= free_cycle;
+    m.handoff = 0;
+    if (m.hold || m.hold_pending || trackers_upper() != trackers_issued()) return;
+    for (int i = 0; i < m.live_count; i++) {
+        const write_t *w = &m.live[i];
+        if (w->issued || local_answer(w) || w->beats_in < w->beats || !id_predecessors_passed(i)) continue;
+        if (w->undecided || older_local_answer(i)) return;
+        if (w->persistent && w->epoch != m.d) continue;
+        if (w->persistent && !d_there) return;
+        m.handoff = 2;
+        m.handoff_seq = w->seq;
+        m.stat[CPTP_STAT_HANDOFF_CHECKS]++;
+        return;
+    }
+}
+
+/* Port entries taken in hold, as barrier_ready sees them in this cycle. A
+   DURABLE accepted outside hold, and a barrier accepted in hold whose answer
+   did not go straight into the response register, hold an entry until their
+   answer is first valid on barrier_resp. An ORDER accepted outside hold has
+   its wait ended at hold entry at the latest, so its entry is free one cycle
+   into hold. */
+static int hold_entries_taken(void)
+{
+    int count = 0;
+    for (int i = 0; i < m.queue_count; i++) {
+        const barrier_t *b = &m.queue[i];
+        if (b->consumer != CONSUMER_PORT || b->answered || b->shown != 0 ||
+            b->accept_cycle == m.cycle) {
+            continue;
+        }
+        if (b->in_hold || (b->entry && b->kind == CPTP_BARRIER_DURABLE)) count++;
+    }
+    return count;
+}
+
 static int irq_settled(void)
 {
     return (m.irq_either & m.irq_enable) == 0 || (m.irq_status & m.irq_enable & ~m.irq_either) != 0;
@@ -1295,6 +1482,18 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     int answerable = 0;
     const write_t *answerable_write = NULL;
     int owing_beats = 0;
+
+    /* barrier_ready in hold: high while one of the eight port entries is
+       free. A hold entered by the watchdog may start a cycle later in the
+       block than here, so its first cycles are left out. */
+    if (m.hold && m.cycle >= m.hold_start + (m.hold_slack > 0 ? 3 : 1)) {
+        int taken = hold_entries_taken();
+        m.stat[CPTP_STAT_HOLD_READY_CHECKS]++;
+        if (barrier_ready != (taken < PORT_BARRIERS)) {
+            fail("barrier_ready %d in hold with %d port entries taken by answers not yet in the response register, expected %d",
+                 barrier_ready, taken, taken < PORT_BARRIERS);
+        }
+    }
 
     /* commands, taken after the port barrier of this cycle */
     if (m.command_pending && m.cycle >= m.command_cycle) {
@@ -1334,6 +1533,11 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     watchdog();
     if (m.hold_pending && m.cycle >= m.hold_pending_cycle) apply_hold();
     advance_drained();
+    if (m.handoff == 1 && m.cycle + 1 == m.handoff_free_cycle) {
+        /* the upstream B register must be free to take the B */
+        if (l2_bvalid) m.handoff = 0;
+        else judge_handoff();
+    }
     if (m.e - m.d >= 12) fail("more than ten epochs live (D %d, E %d)", stamp(m.d), stamp(m.e));
 
     /* barrier answers owed */
@@ -1415,8 +1619,8 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     } else {
         m.w_wait = 0;
     }
-    if (barrier_valid && !barrier_ready &&
-        (m.hold || (port_entries_held(1) < PORT_BARRIERS && !epochs_full(m.d_late)))) {
+    if (barrier_valid && !barrier_ready && !m.hold &&
+        port_entries_held(1) < PORT_BARRIERS && !epochs_full(m.d_late)) {
         if (++m.barrier_wait > CPTP_READY_BOUND) {
             fail("barrier_ready low for %d cycles with %d port entries open", m.barrier_wait,
                  port_entries_held(1));

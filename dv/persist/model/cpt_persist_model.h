@@ -48,6 +48,7 @@ int  cptp_model_apb_check(int write, int addr, uint32_t wdata, int strb, uint32_
                           int slverr);
 int  cptp_model_l2_b(int id, int resp);
 int  cptp_model_barrier_resp(int tag, int error);
+void cptp_model_barrier_resp_shown(int tag); /* every cycle with barrier_resp_valid, before the handshake */
 int  cptp_model_mem_aw(int id, uint64_t addr, int len, int size, int burst, int lock, int cache,
                        int prot, int qos);
 int  cptp_model_mem_w(uint64_t data_lo, uint64_t data_hi, int strb, int last);
@@ -98,7 +99,8 @@ uint64_t cptp_model_expiry_due(void);
    one. Unless strict, the older write must also have been eligible that long
    before the previous downstream AW, because the block may choose its next
    write while it waits for a tracker. Used only where the downstream never
-   stalls. */
+   stalls. With it on, the tracker freed after every tracker was busy must go
+   to the oldest write that may be issued in the cycle it is free. */
 void     cptp_model_age_check(int slack, int strict);
 
 /* Trackers, and the line-write rate in beats per cycle at B latency L */
@@ -121,6 +123,9 @@ enum {
     CPTP_STAT_ERROR_BS,
     CPTP_STAT_UNEXPECTED_BS,
     CPTP_STAT_AGE_CHECKS,
+    CPTP_STAT_ANSWER_ORDER_CHECKS,
+    CPTP_STAT_HANDOFF_CHECKS,
+    CPTP_STAT_HOLD_READY_CHECKS,
     CPTP_STAT_COUNT
 };
 

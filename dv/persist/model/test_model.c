@@ -153,6 +153,8 @@ static void test_durable_status(void)
     issue_line(0, 0x100000);
     cptp_model_mem_b(0, 0);
     step();
+    step();
+    step();
     cptp_model_barrier_resp(1, 0);
     step();
     issue_line(3, 0x100080);
@@ -302,6 +304,89 @@ static void test_liveness(void)
     expect_failures("ninth port barrier", 1);
 }
 
+/* One cycle with an answer on barrier_resp */
+static void step_answering(void)
+{
+    cptp_model_end_cycle(0, 1, 0, 1, 0, 1, 0, 0, 1, 0, 0);
+    cptp_model_begin_cycle(++now);
+}
+
+/* Four DURABLE entries answered at hold entry are ready in n+3 after the
+   failing B in n. A DURABLE accepted in hold in n+4 is ready in n+5 and must
+   not leave before the fourth hold-entry answer. */
+static void test_answer_order(int violate)
+{
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    for (int tag = 0; tag < 4; tag++) {
+        cptp_model_barrier(1, tag);
+        step();
+    }
+    issue_line(1, 0x100000);
+    cptp_model_mem_b(1, 2);
+    step();
+    step();
+    step_answering();
+    cptp_model_barrier_resp(0, 1);
+    step_answering();
+    cptp_model_barrier_resp(1, 1);
+    cptp_model_barrier(1, 4);
+    step_answering();
+    cptp_model_barrier_resp(2, 1);
+    step_answering();
+    cptp_model_barrier_resp(violate ? 4 : 3, 1);
+    step_answering();
+    cptp_model_barrier_resp(violate ? 3 : 4, 1);
+    step();
+    wanted = "barrier answer order";
+    expect_failures(violate ? "later answer passes a waiting one" : "answers in ready order", violate);
+    if (cptp_model_stat(CPTP_STAT_ANSWER_ORDER_CHECKS) == 0) {
+        printf("FAIL answer order: the case was not judged\n");
+        errors++;
+    }
+
+    /* the same answer one cycle early, before the specification's n+3 */
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    cptp_model_barrier(1, 0);
+    step();
+    issue_line(1, 0x100000);
+    cptp_model_mem_b(1, 0);
+    step();
+    step();
+    cptp_model_barrier_resp(0, 0);
+    wanted = "before cycle";
+    expect_failures("DURABLE answer in n+2", 1);
+}
+
+/* In hold, the first hold barrier's answer sits in the response register
+   and eight more wait behind it, taking every port entry, so barrier_ready
+   must be low */
+static void test_hold_ready(void)
+{
+    start();
+    persistent_setup();
+    write_line(1, 0x100000);
+    issue_line(1, 0x100000);
+    cptp_model_mem_b(1, 2);
+    step();
+    step();
+    step();
+    for (int tag = 0; tag < 9; tag++) {
+        if (tag > 0) cptp_model_barrier_resp_shown(0);
+        cptp_model_barrier(0, tag);
+        step_answering();
+    }
+    expect_failures("nine hold barriers with the port held", 0);
+    cptp_model_barrier_resp_shown(0);
+    cptp_model_end_cycle(0, 1, 0, 1, 0, 1, 0, 0, 1, 0, 0);
+    cptp_model_begin_cycle(++now);
+    wanted = "barrier_ready 1 in hold";
+    expect_failures("barrier_ready high with eight hold answers waiting", 1);
+}
+
 static void expect_register(const char *name, int addr, unsigned expected)
 {
     if (cptp_model_register(addr) != expected) {
@@ -376,6 +461,9 @@ int main(void)
     test_b_order();
     test_hold_discard();
     test_snapshot();
+    test_answer_order(0);
+    test_answer_order(1);
+    test_hold_ready();
     if (errors) {
         printf("model self-test: %d failures\n", errors);
         return 1;

@@ -1484,9 +1484,11 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     int owing_beats = 0;
 
     /* barrier_ready in hold: high while one of the eight port entries is
-       free. A hold entered by the watchdog may start a cycle later in the
-       block than here, so its first cycles are left out. */
-    if (m.hold && m.cycle >= m.hold_start + (m.hold_slack > 0 ? 3 : 1)) {
+       free. An ORDER accepted in the cycle before hold may keep its entry
+       into the second cycle of hold, and a hold entered by the watchdog may
+       start a cycle later in the block than here, so the first cycles of
+       hold are left out. */
+    if (m.hold && m.cycle >= m.hold_start + (m.hold_slack > 0 ? 3 : 2)) {
         int taken = hold_entries_taken();
         m.stat[CPTP_STAT_HOLD_READY_CHECKS]++;
         if (barrier_ready != (taken < PORT_BARRIERS)) {

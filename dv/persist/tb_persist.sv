@@ -1672,6 +1672,9 @@ module tb_persist;
              cptp_model_stat(STAT_DURABLE_ANSWERS), cptp_model_stat(STAT_DURABLE_ERRORS),
              cptp_model_stat(STAT_HOLDS), cptp_model_stat(STAT_EXPIRIES),
              cptp_model_stat(STAT_DRAINS));
+    $display("model order checks: %0d barrier answer pairs, %0d hold cycles of barrier_ready, %0d tracker handoffs",
+             cptp_model_stat(STAT_ANSWER_ORDER_CHECKS), cptp_model_stat(STAT_HOLD_READY_CHECKS),
+             cptp_model_stat(STAT_HANDOFF_CHECKS));
     $display("memory: %0d writes, %0d error responses, %0d answered ahead of older IDs, %0d lost, %0d power-fail snapshots, longest B latency %0d",
              u_mem.writes, u_mem.error_bs, u_mem.reordered, u_mem.lost_count, u_mem.snapshots,
              u_mem.longest_latency);

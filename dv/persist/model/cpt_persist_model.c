@@ -184,7 +184,6 @@ static struct {
     int handoff;                /* 0 off, 1 waiting for the free cycle, 2 judged */
     uint64_t handoff_free_cycle;
     uint64_t handoff_seq;       /* oldest write that could take the tracker */
-    int handoff_has_candidate;
 
     /* IRQ_STATUS bits and the log against W1C clears */
     uint64_t irq_event_cycle[NUM_IRQ_BITS]; /* cycle + 1 of the last event, 0 none */
@@ -1452,8 +1451,8 @@ static void judge_handoff(void)
    DURABLE accepted outside hold, and a barrier accepted in hold whose answer
    did not go straight into the response register, hold an entry until their
    answer is first valid on barrier_resp. An ORDER accepted outside hold has
-   its wait ended at hold entry at the latest, so its entry is free one cycle
-   into hold. */
+   its wait ended at hold entry at the latest, so its entry is free by the
+   third cycle of hold. */
 static int hold_entries_taken(void)
 {
     int count = 0;

@@ -1452,7 +1452,7 @@ static void judge_handoff(void)
    did not go straight into the response register, hold an entry until their
    answer is first valid on barrier_resp. An ORDER accepted outside hold has
    its wait ended at hold entry at the latest, so its entry is free by the
-   third cycle of hold. */
+   second cycle of hold. */
 static int hold_entries_taken(void)
 {
     int count = 0;
@@ -1483,11 +1483,11 @@ int cptp_model_end_cycle(int l2_awvalid, int l2_awready, int l2_wvalid, int l2_w
     int owing_beats = 0;
 
     /* barrier_ready in hold: high while one of the eight port entries is
-       free. An ORDER accepted in the cycle before hold may keep its entry
-       into the second cycle of hold, and a hold entered by the watchdog may
-       start a cycle later in the block than here, so the first cycles of
-       hold are left out. */
-    if (m.hold && m.cycle >= m.hold_start + (m.hold_slack > 0 ? 3 : 2)) {
+       free. An ORDER entry whose answer left before hold ended its wait is
+       free from the second cycle of hold. A hold entered by the watchdog may
+       start a cycle later in the block than here, so its first three cycles
+       are left out. */
+    if (m.hold && m.cycle >= m.hold_start + (m.hold_slack > 0 ? 3 : 1)) {
         int taken = hold_entries_taken();
         m.stat[CPTP_STAT_HOLD_READY_CHECKS]++;
         if (barrier_ready != (taken < PORT_BARRIERS)) {

@@ -1642,6 +1642,7 @@ module tb_persist;
       "answer_backpressure": test_answer_backpressure();
       "answer_order_hold": test_answer_order_hold();
       "answer_order_ready_low": test_answer_order_ready_low();
+      "hold_entries_full": test_hold_entries_full();
       "burst_edges": test_burst_edges();
       "drain_meets_failure": test_drain_meets_failure();
       "watchdog_meets_b": test_watchdog_meets_b();

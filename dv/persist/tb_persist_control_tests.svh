@@ -272,6 +272,41 @@
     end
   endtask
 
+  // In hold with barrier_resp_ready low, the first hold answer sits in the
+  // response register and the answers behind it take port entries until all
+  // eight are taken, so the last barriers wait for barrier_ready
+  task automatic test_hold_entries_full();
+    paxi_aw_t failing;
+    setup_windows();
+    exact_timing(20);
+    for (int round = 0; round < 2; round++) begin
+      failing = make_aw(FORM_LINE, 1);
+      u_mem.address_resp[failing.addr] = RESP_SLVERR;
+      push_write(failing);
+      push_barrier(1);
+      while (!cptp_model_hold() || cptp_model_open_barriers() != 0) @(negedge clk);
+      resp_low_first = cycle;
+      resp_low_last = cycle + 60;
+      for (int i = 0; i < 11; i++) push_barrier(i % 2);
+      repeat (40) @(negedge clk);
+      if (barrier_queue.size() == 0) begin
+        fail("every barrier was accepted in hold while barrier_resp_ready was low");
+      end
+      wait_idle();
+      resp_low_first = 1;
+      resp_low_last = 0;
+
+      // Out of hold for the next round
+      reg_write("ERROR_LOG", 32'h8000_0000);
+      reg_write("IRQ_STATUS", 32'h1F);
+      reg_write("COMMAND", 32'h1);
+      resumes++;
+      u_mem.address_resp.delete();
+      repeat (2) @(negedge clk);
+    end
+    if (cptp_model_stat(STAT_HOLD_READY_CHECKS) == 0) fail("barrier_ready was never checked in hold");
+  endtask
+
   // A DURABLE answer becomes ready in n+3 after the B that drains its epoch.
   // Two ORDER barriers follow it in consecutive cycles while
   // barrier_resp_ready is low for two cycles, so the first ORDER answer

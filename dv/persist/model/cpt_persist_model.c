@@ -558,7 +558,10 @@ static void clear_log(void)
         m.error_log = m.log_event_value;
         m.log_set_cycle = m.cycle;
         m.log_set_failure = m.log_event_failure;
-        return;
+        /* A failure in the clearing cycle is logged. An unexpected B in it
+           wins only over the clear, so an event just before it may still
+           land first. */
+        if (m.log_event_failure) return;
     }
     for (int i = 0; i < m.recent_count; i++) {
         if (m.recent_cycle[i] < m.cycle && m.cycle - m.recent_cycle[i] <= EVENT_SLACK) {

@@ -1514,6 +1514,7 @@ module tb_persist;
 
   `include "tb_persist_mutant_tests.svh"
   `include "tb_persist_order_tests.svh"
+  `include "tb_persist_pick_tests.svh"
 
   // Main
 
@@ -1660,6 +1661,7 @@ module tb_persist;
       "expiry_meets_failing_b": test_expiry_meets_failing_b();
       default: begin
         order_tests(test_name, known_test);
+        if (!known_test) pick_tests(test_name, known_test);
         if (!known_test) $fatal(1, "unknown test %s", test_name);
       end
     endcase

@@ -192,13 +192,17 @@ module cpt_top
   logic                                             rwalk_lookup_idle;
 
   // Resets
-  cpt_reset_sync u_core_reset (
+  cpt_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_core_reset (
       .clk      (clk),
       .rst_in_n (rst_n),
       .rst_out_n(core_rst_n)
   );
 
-  cpt_reset_sync u_link_reset (
+  cpt_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_link_reset (
       .clk      (clk),
       .rst_in_n (axi_rst_n),
       .rst_out_n(link_rst_n)

@@ -21,9 +21,10 @@ lint_off -rule SYNCASYNCNET -file "*rtl/cpt_reset_sync.sv"
 // a bump, and reads only its queued-fill flag
 lint_off -rule PINCONNECTEMPTY -file "*rtl/checkers/cpt_fill_race_checker.sv" -match "*'attempt_old'*"
 
-// Checker-only flag that holds off the reset checks until the first clock
-// edge. It is never synthesized, so a declaration initializer is what we want.
-lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*first_edge_seen*"
+// Checker-only flags that hold off the checks until the first reset (TLB) or
+// the first clock edge (controller). They are never synthesized, so a
+// declaration initializer is what we want.
+lint_off -rule PROCASSINIT -file "*rtl/checkers/*" -match "*reset_seen*"
 lint_off -rule PROCASSINIT -file "*rtl/persist/checkers/*" -match "*first_edge_seen*"
 
 // Retired sequence number in the register block

@@ -35,6 +35,12 @@ module cpt_axi_read_checker
     input logic [  AXI_ID_W-1:0] free_id
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam int unsigned BEAT_COUNT_W = 3;
 
   logic ar_fire;
@@ -109,7 +115,7 @@ module cpt_axi_read_checker
 
   // AR channel
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     axi_arvalid && !axi_arready |=>
       axi_arvalid && $stable(
       axi_arid
@@ -120,24 +126,24 @@ module cpt_axi_read_checker
   ));
 
   a_ar_fixed :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     axi_arvalid |-> axi_arsize == 3'd3 && axi_arburst == 2'b01 && axi_arprot == 3'b001 &&
       axi_arcache == 4'b1111);
 
   a_ar_shape :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     axi_arvalid |-> (axi_arlen == 8'd0 && axi_araddr[2:0] == '0) ||
       (axi_arlen == 8'd7 && axi_araddr[5:0] == '0));
 
   a_one_per_id :
-  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n) ar_fire |-> !owed_q[axi_arid]);
+  assert property (@(posedge clk) disable iff (!reset_seen || !link_up_q || !link_rst_n) ar_fire |-> !owed_q[axi_arid]);
 
   // R channel
   a_r_owed :
-  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n) r_fire |-> owed_q[axi_rid]);
+  assert property (@(posedge clk) disable iff (!reset_seen || !link_up_q || !link_rst_n) r_fire |-> owed_q[axi_rid]);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!link_up_q || !link_rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !link_up_q || !link_rst_n)
     r_fire |-> axi_rlast == (burst_q[axi_rid] ? beats_q[axi_rid] == 3'd7 : 1'b1));
 
   // Out of reset from the first clock edge after release. Assertions are
@@ -163,33 +169,26 @@ module cpt_axi_read_checker
 
   assign up_q = core_up_q && link_up_q;
 
-  // A flop that starts in a random state and only sees rst_n at its first
-  // clock edge is still unknown before that edge, so the reset checks start
-  // after the first edge of the simulation. The flag is read as a sampled
-  // value, because disable iff would see it already set at that edge.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   // Outputs in reset and in the first cycle after it. RREADY is high exactly
   // while both are out of reset.
   a_quiet_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !link_up_q |-> !axi_arvalid);
+  assert property (@(posedge clk) reset_seen && !link_up_q |-> !axi_arvalid);
 
   // No new address during a core reset; one already presented may finish
   a_no_new_ar_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !core_up_q && !axi_arvalid |=> !axi_arvalid);
+  assert property (@(posedge clk) reset_seen && !core_up_q && !axi_arvalid |=> !axi_arvalid);
 
   a_ready_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !core_up_q |->
+  assert property (@(posedge clk) reset_seen && !core_up_q |->
     !axi_walker_req_ready && !axi_rwalk_req_ready && !axi_walker_resp_valid &&
       !axi_rwalk_beat_valid);
 
   a_rready_up :
-  assert property (@(posedge clk) first_edge_seen |-> axi_rready == up_q);
+  assert property (@(posedge clk) reset_seen |-> axi_rready == up_q);
 
   // Requesters
   a_walker_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     walker_axi_req_valid && !axi_walker_req_ready |=>
       walker_axi_req_valid && $stable(
       walker_axi_req_walk
@@ -198,38 +197,38 @@ module cpt_axi_read_checker
   ));
 
   a_rwalk_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_axi_req_valid && !axi_rwalk_req_ready |=>
       rwalk_axi_req_valid && $stable(
       rwalk_axi_req_addr
   ));
 
   a_walks_first :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     range_take |-> !walker_axi_req_valid && !(&walker_axi_active) && !range_busy_q);
 
   // Routing: one registered beat, to the ID's owner
   a_walker_route :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     axi_walker_resp_valid |->
       delivered_q && !delivered_range_q && delivered_walk_q == axi_walker_resp_walk &&
       delivered_last_q);
 
   a_range_route :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     axi_rwalk_beat_valid |->
       delivered_q && delivered_range_q && axi_rwalk_beat_last == delivered_last_q);
 
   a_one_beat :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     !(axi_walker_resp_valid && axi_rwalk_beat_valid));
 
   c_orphan_drop :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     r_fire ##1 !axi_walker_resp_valid && !axi_rwalk_beat_valid);
 
   c_interleave :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) r_fire && !axi_rlast ##1 r_fire && $changed(
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) r_fire && !axi_rlast ##1 r_fire && $changed(
       axi_rid
   ));
 

@@ -31,6 +31,12 @@ module cpt_context_table_checker
     input logic [NUM_CTX-1:0][ASID_W+VMID_W:0] entry_q
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // Failed assertions, read by the unit testbench before it declares a pass
   int unsigned failures = 0;
 
@@ -94,7 +100,7 @@ module cpt_context_table_checker
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_entry
     for (genvar j = i + 1; j < NUM_CTX; j++) begin : g_other
       a_unique :
-      assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+      assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
           !(entry_valid_q[i] && entry_valid_q[j] && entry_q[i] == entry_q[j]))
       else note_failure("a_unique");
     end
@@ -102,7 +108,7 @@ module cpt_context_table_checker
 
   // Current contexts are never evicted
   a_evict_not_current :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       ctx_evict_valid |-> entry_q[ctx_evict_idx] != current_key[0] &&
       entry_q[ctx_evict_idx] != current_key[1])
   else note_failure("a_evict_not_current");
@@ -111,7 +117,7 @@ module cpt_context_table_checker
   // is full. Without a fill's allocation, the table allocates a missing current
   // context itself.
   a_evict_needed :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       ctx_evict_valid |->
       (alloc_valid ? alloc_match == '0 : |current_missing) && &entry_valid_q &&
       ctx_evict_idx == ctx_alloc_idx)
@@ -128,14 +134,14 @@ module cpt_context_table_checker
 
   // A fill's context is the current context of its V
   a_alloc_current :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       alloc_valid |-> alloc_key == current_key[alloc_virt])
   else note_failure("a_alloc_current");
 
   // Entries of V=0 hold VMID 0, which the V=0 compare leaves out
   for (genvar i = 0; i < NUM_CTX; i++) begin : g_host_vmid
     a_host_vmid :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         entry_valid_q[i] && !entry_q[i][KEY_W-1] |-> entry_q[i][VMID_W-1:0] == '0)
     else note_failure("a_host_vmid");
   end
@@ -143,7 +149,7 @@ module cpt_context_table_checker
   // The table allocates a missing context from the cycle after the recompute on
   for (genvar v = 0; v < 2; v++) begin : g_own_alloc
     a_own_alloc :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         !recompute_due_q && !alloc_valid && current_missing[v] && (v == 0 || !current_missing[0]) |=>
         !$stable(
         lookup_snapshot
@@ -153,37 +159,37 @@ module cpt_context_table_checker
 
   // Nothing is allocated in the recompute cycle, and no fill arrives in it
   a_recompute_no_fill :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       recompute_due_q |-> !alloc_valid && !ctx_evict_valid)
   else note_failure("a_recompute_no_fill");
 
   a_recompute_quiet :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) recompute_due_q |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) recompute_due_q |=> $stable(
       entry_valid_q
   ))
   else note_failure("a_recompute_quiet");
 
   a_own_alloc_quiet :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       !alloc_valid && current_missing == '0 |=> $stable(
       entry_valid_q
   ))
   else note_failure("a_own_alloc_quiet");
 
   a_no_evict_with_room :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       alloc_valid && alloc_match == '0 && !(&entry_valid_q) |->
       !ctx_evict_valid && !entry_valid_q[ctx_alloc_idx])
   else note_failure("a_no_evict_with_room");
 
   // A known context keeps its index
   a_alloc_hit :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       alloc_valid && alloc_match != '0 |-> alloc_match[ctx_alloc_idx] && !ctx_evict_valid)
   else note_failure("a_alloc_hit");
 
   a_alloc_written :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) alloc_valid |=> entry_valid_q[$past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) alloc_valid |=> entry_valid_q[$past(
       ctx_alloc_idx
   )] && entry_q[$past(
       ctx_alloc_idx
@@ -197,17 +203,17 @@ module cpt_context_table_checker
 
   for (genvar v = 0; v < 2; v++) begin : g_current
     a_current_valid :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         settled |-> ctx_cur_valid[v] == (|current_match[v]))
     else note_failure("a_current_valid");
 
     a_current_index :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         settled && ctx_cur_valid[v] |-> current_match[v][ctx_cur_idx[v]])
     else note_failure("a_current_index");
 
     a_current_vm_mask :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         settled |-> ctx_cur_vm_mask[v] == current_vm_match[v])
     else note_failure("a_current_vm_mask");
   end

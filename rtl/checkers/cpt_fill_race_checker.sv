@@ -39,6 +39,12 @@ module cpt_fill_race_checker
     input logic [GIGA_ENTRIES-1:0]                 giga_valid
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   logic up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,16 +113,16 @@ module cpt_fill_race_checker
   assign old_left = |(row_old_q & row_valid) || |(giga_old_q & giga_valid);
 
   a_done_row_clean :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     fence_done || sd_ring_done |-> !old_left);
 
   a_row_fill_fresh :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_ptlb_fill_valid && ptlb_walker_fill_ready |-> !write_old);
 
   // A fill queued before the bump and still waiting in the bump cycle
   c_fill_at_bump :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) sd_walker_bump && fill_queued);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) sd_walker_bump && fill_queued);
 
 endmodule
 

@@ -64,6 +64,12 @@ module cpt_lookup_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // Failed assertions, read by the unit testbench before it declares a pass
   int unsigned failures = 0;
 
@@ -160,16 +166,9 @@ module cpt_lookup_checker
 
   assign accepted_tag = accept[1] ? l1_req[1].tag : l1_req[0].tag;
 
-  // A flop that starts in a random state and only sees rst_n at its first
-  // clock edge is still unknown before that edge, so the reset checks start
-  // after the first edge of the simulation. The flag is read as a sampled
-  // value, because disable iff would see it already set at that edge.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   // Outputs stay low in reset
   a_reset_quiet :
-  assert property (@(posedge clk) first_edge_seen && !rst_n |->
+  assert property (@(posedge clk) reset_seen && !rst_n |->
       l1_req_ready == '0 && l1_resp_valid == '0 && !lookup_walker_req_valid &&
       !lookup_tlb_valid_s1 && !lookup_snapshot_load)
   else note_failure("a_reset_quiet");
@@ -177,7 +176,7 @@ module cpt_lookup_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // L1 request handshake, as the front end expects it
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         l1_req_valid[p] && !l1_req_ready[p] |=> l1_req_valid[p] && $stable(
         l1_req[p]
     ))
@@ -185,7 +184,7 @@ module cpt_lookup_checker
 
     // L1 response handshake
     a_resp_stable :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         l1_resp_valid[p] && !l1_resp_ready[p] |=> l1_resp_valid[p] && $stable(
         l1_resp[p]
     ))
@@ -193,7 +192,7 @@ module cpt_lookup_checker
 
     // The response register names exactly one slot while valid
     a_resp_pick :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         l1_resp_valid[p] |-> $onehot(
         resp_pick_q[p]
     ))
@@ -201,82 +200,84 @@ module cpt_lookup_checker
 
     // The response register holds a sending slot of its own port
     a_resp_slot :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         l1_resp_valid[p] |->
         slot_state_q[resp_slot_q[p]] == SLOT_SEND && slot_port_q[resp_slot_q[p]] == 1'(p))
     else note_failure("a_resp_slot");
 
     // One response per accepted request, with its tag
     a_resp_owed :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         resp_done[p] |-> owed_q[resp_slot_q[p]] && owed_tag_q[resp_slot_q[p]] == l1_resp[p].tag)
     else note_failure("a_resp_owed");
   end
 
   // The shootdown borrows the key register only while nothing is accepted
   a_key_load_held :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       sd_lookup_key_load |-> sd_lookup_hold && !(|accept))
   else note_failure("a_key_load_held");
 
   // Acceptance
   a_one_accept :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $onehot0(accept))
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) $onehot0(
+      accept
+  ))
   else note_failure("a_one_accept");
 
   a_accept_open :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       |accept |-> !sd_lookup_hold && !ptlb_lookup_block && !(&slot_busy) && snapshot_valid_q &&
       !ctx_changed_q)
   else note_failure("a_accept_open");
 
   a_accept_pipe :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) |accept |=> valid_s1_q ##1 valid_s2_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) |accept |=> valid_s1_q ##1 valid_s2_q)
   else note_failure("a_accept_pipe");
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) $onehot0(
       slot_alloc
   ) && (|slot_alloc) == (|accept) && (slot_alloc & owed_q) == '0)
   else note_failure("a_alloc_free");
 
   // Slot accounting
   a_owed_busy :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) owed_q == slot_busy)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) owed_q == slot_busy)
   else note_failure("a_owed_busy");
 
   a_send_in_register :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_send == slot_in_resp_reg)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) slot_send == slot_in_resp_reg)
   else note_failure("a_send_in_register");
 
   a_resp_pending :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_sd_resp_pending == (slot_send | slot_waiting |
       (walk_answer_valid_q ? walk_answer_slots_q : '0)))
   else note_failure("a_resp_pending");
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_slot
     a_state_legal :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_state_q[i] <= SLOT_SEND)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) slot_state_q[i] <= SLOT_SEND)
     else note_failure("a_state_legal");
 
     // Decoded copy, fields free, miss, resp and send from the top
     a_class_decode :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n) slot_class_q[i] == {
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) slot_class_q[i] == {
       !slot_busy[i], slot_miss[i], slot_waiting[i], slot_send[i]
     })
     else note_failure("a_class_decode");
   end
 
   a_pipe_slots :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) $countones(
       slot_pipe
   ) == 32'(valid_s1_q) + 32'(valid_s2_q))
   else note_failure("a_pipe_slots");
 
   // Walker handshake
   a_walker_req_stable :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_walker_req_valid && !walker_lookup_req_ready |=>
       lookup_walker_req_valid && $stable(
       lookup_walker_req
@@ -284,25 +285,25 @@ module cpt_lookup_checker
   else note_failure("a_walker_req_stable");
 
   a_walker_req_slot :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_walker_req_valid == (|slot_miss) &&
       (!lookup_walker_req_valid || slot_miss[lookup_walker_req.slot]))
   else note_failure("a_walker_req_slot");
 
   a_walker_ans_slots :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       walker_lookup_ans_valid |->
       walker_lookup_ans_slots != '0 && (walker_lookup_ans_slots & ~slot_walk) == '0)
   else note_failure("a_walker_ans_slots");
 
   // The registered answer still finds its slots walking
   a_walk_answer_slots :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       walk_answer_valid_q |-> (walk_answer_slots_q & ~slot_walk) == '0)
   else note_failure("a_walk_answer_slots");
 
   a_walk_answer_taken :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       walker_lookup_ans_valid |=> walk_answer_valid_q &&
       walk_answer_slots_q == $past(
       walker_lookup_ans_slots
@@ -323,7 +324,7 @@ module cpt_lookup_checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   a_hit_leaf_rebuilt :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       tlb_valid_s2_q && hit_result_s2 == RESULT_OK |->
       leaf_bits_rebuilt(
       hit_data_s2.perm_s1, hit_data_s2.perm_g
@@ -332,7 +333,7 @@ module cpt_lookup_checker
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_walk_leaf
     a_walk_leaf_rebuilt :
-    assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         slot_answered[i] && slot_walk_result[i] == RESULT_OK |->
         leaf_bits_rebuilt(
         walk_answer_q.perm_s1, walk_answer_q.perm_g
@@ -342,27 +343,27 @@ module cpt_lookup_checker
 
   // Snapshot
   a_snapshot_quiet :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_snapshot_load |->
       !(|slot_busy) && !valid_s1_q && !valid_s2_q && walker_lookup_idle && rwalk_lookup_idle &&
       !sd_lookup_hold)
   else note_failure("a_snapshot_quiet");
 
   a_snapshot_loaded :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_snapshot_load |=> snapshot_valid_q && snapshot_q == context_snapshot(
       $past(ctx_in)
   ))
   else note_failure("a_snapshot_loaded");
 
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) !lookup_snapshot_load |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) !lookup_snapshot_load |=> $stable(
       snapshot_q
   ))
   else note_failure("a_snapshot_held");
 
   a_snapshot_load_single :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_snapshot_load |=> !lookup_snapshot_load)
   else note_failure("a_snapshot_load_single");
 
@@ -370,14 +371,14 @@ module cpt_lookup_checker
   // checking_q is taken as a sampled value, because the flag holds its reset
   // value at the release edge.
   a_ctx_changed :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n) checking_q |-> ctx_changed_q == (context_snapshot(
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n) checking_q |-> ctx_changed_q == (context_snapshot(
       $past(ctx_in)
   ) != snapshot_q))
   else note_failure("a_ctx_changed");
 
   // A request is translated with the ctx of the cycle before its acceptance
   a_accept_context :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       |accept |-> snapshot_valid_q && snapshot_q == context_snapshot(
       $past(ctx_in)
   ))
@@ -385,7 +386,7 @@ module cpt_lookup_checker
 
   // Range TLB key copies
   a_rtlb_page_copies :
-  assert property (@(posedge clk) disable iff (!checking_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
       lookup_rtlb_page_s1 === {RANGE_KEY_COPIES{lookup_tlb_key_s1.page}})
   else note_failure("a_rtlb_page_copies");
 

@@ -36,6 +36,12 @@ module cpt_page_tlb_checker
     input logic [GIGA_ENTRIES-1:0] giga_lookup_match
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam int unsigned DONE_BOUND = 300;
 
   logic fill_accept;
@@ -72,126 +78,127 @@ module cpt_page_tlb_checker
 
   // Front end hold
   a_block_empties_stage1 :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_lookup_block |=> !lookup_tlb_valid_s1);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_lookup_block |=> !lookup_tlb_valid_s1);
 
   a_one_sram_user :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(
       {inv_read, fill_sram, lookup_tlb_valid_s1}
   ));
 
   // Fill handshake. The walker may withdraw a stale fill, so only a fill that
   // is still offered must keep its payload.
   a_fill_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       walker_ptlb_fill_valid && !ptlb_walker_fill_ready ##1 walker_ptlb_fill_valid
       |-> $stable(
       walker_ptlb_fill
   ));
 
   a_fill_ready_after_block :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_walker_fill_ready |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_walker_fill_ready |-> $past(
       ptlb_lookup_block
   ));
 
   a_fill_not_during_inv :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ptlb_walker_fill_ready |-> !inv_read && !inv_compare && !inv_clear_all);
 
   a_alloc_only_on_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_ctx_alloc_valid |-> fill_accept);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_ctx_alloc_valid |-> fill_accept);
 
   // Invalidation handshake and done
   a_inv_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sd_ptlb_inv_valid && !ptlb_sd_inv_ready |=> sd_ptlb_inv_valid && $stable(
       sd_ptlb_inv
   ));
 
   a_inv_one_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_accept |-> !inv_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) inv_accept |-> !inv_open_q);
 
   a_done_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_sd_inv_done |-> inv_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_sd_inv_done |-> inv_open_q);
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_sd_inv_done |=> !ptlb_sd_inv_done);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_sd_inv_done |=> !ptlb_sd_inv_done);
 
   a_done_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_open_q |-> inv_cycles_q < 9'(DONE_BOUND));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) inv_open_q |-> inv_cycles_q < 9'(DONE_BOUND));
 
   a_probe_span :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       inv_accept && (sd_ptlb_inv.mode == PTLB_INV_PROBE)
       |-> (sd_ptlb_inv.cmd.last_page >= sd_ptlb_inv.cmd.first_page) &&
           (sd_ptlb_inv.cmd.last_page - sd_ptlb_inv.cmd.first_page < PN_W'(PROBE_MAX_PAGES)));
 
   a_clears_never_meet :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dedup_valid && inv_compare));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(dedup_valid && inv_compare));
 
   // The victim is picked from stored valid bits, so no valid-bit change may
   // be in stage 2 during a fill slot, and fill slots are at least three
   // cycles apart
   a_no_change_in_fill_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) !(valid_write && fill_sram));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(valid_write && fill_sram));
 
   a_fill_slots_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_sram |=> !fill_sram [* 2]);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fill_sram |=> !fill_sram [* 2]);
 
   // Stage 2 decides only on data read in the cycle before. The RAM model
   // leaves X behind any other enabled cycle, so these fail in four-state runs
   // if a decision ever rests on stale read data.
   a_hit_from_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_s2 |-> !$isunknown(way_hit));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lookup_valid_s2 |-> !$isunknown(
+      way_hit
+  ));
 
   a_dedup_from_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) dedup_valid |-> !$isunknown(dedup_clear));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) dedup_valid |-> !$isunknown(
+      dedup_clear
+  ));
 
   a_inv_from_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) inv_compare |-> !$isunknown(inv_clear));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) inv_compare |-> !$isunknown(
+      inv_clear
+  ));
 
   // At most one hit per key
   a_one_small_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_s2 |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lookup_valid_s2 |-> $onehot0(
       way_hit & ~way_mega
   ));
 
   a_one_giga_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_tlb_valid_s1 |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lookup_tlb_valid_s1 |-> $onehot0(
       giga_lookup_match
   ));
 
   a_hit_only_on_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) ptlb_lookup_hit_s2 |-> lookup_valid_s2);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ptlb_lookup_hit_s2 |-> lookup_valid_s2);
 
   // Split flag: set by a split fill, cleared only as a scan finishes
   a_split_set :
-  assert property (@(posedge clk) disable iff (!rst_n) split_fill |=> ptlb_sd_split_possible);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) split_fill |=> ptlb_sd_split_possible);
 
   a_split_clear_by_scan :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(
       ptlb_sd_split_possible
   ) |-> ptlb_sd_inv_done && (inv_mode_q == PTLB_INV_SCAN));
 
-  // A flop that starts in a random state and only sees rst_n at its first
-  // clock edge is still unknown before that edge, so the reset checks start
-  // after the first edge of the simulation. The flag is read as a sampled
-  // value, because disable iff would see it already set at that edge.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   // Outputs in reset
   a_reset_quiet :
-  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !ptlb_walker_fill_ready && !ptlb_sd_inv_ready && !ptlb_sd_inv_done &&
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !ptlb_walker_fill_ready && !ptlb_sd_inv_ready && !ptlb_sd_inv_done &&
                  !ptlb_lookup_hit_s2 && !ptlb_sd_split_possible && !ptlb_lookup_block);
 
   c_fill_dedup :
-  cover property (@(posedge clk) disable iff (!rst_n) dedup_valid && |way_hit);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) dedup_valid && |way_hit);
 
   c_split_cleared :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(ptlb_sd_split_possible));
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) $fell(ptlb_sd_split_possible));
 
   c_fill_after_block :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_accept && $past(lookup_tlb_valid_s1, 2));
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) fill_accept && $past(
+      lookup_tlb_valid_s1, 2
+  ));
 
 endmodule
 

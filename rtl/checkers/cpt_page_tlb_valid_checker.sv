@@ -9,15 +9,23 @@ module cpt_page_tlb_valid_checker (
     input logic any_stored
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // CLEAR wins over a change in the same cycle and leaves nothing behind
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_all |=> !any_stored && !write_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) clear_all |=> !any_stored && !write_q);
 
   a_write_follows_change :
-  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> $past(write_s2 && !clear_all));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) write_q |-> $past(
+      write_s2 && !clear_all
+  ));
 
   c_change_meets_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) clear_all && write_s2);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) clear_all && write_s2);
 
 endmodule
 

@@ -65,6 +65,12 @@ module cpt_page_walker_checker
     input logic      [    CTX_W-1:0]            ctx_evict_idx
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_START = 3'd1;
   localparam logic [2:0] STATE_ISSUE = 3'd2;
@@ -214,14 +220,14 @@ module cpt_page_walker_checker
 
   // Handshakes
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     lookup_walker_req_valid && !walker_lookup_req_ready |=>
       lookup_walker_req_valid && $stable(
       lookup_walker_req
   ));
 
   a_axi_req_stable :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_axi_req_valid && !axi_walker_req_ready |=>
       walker_axi_req_valid && $stable(
       walker_axi_req_walk
@@ -230,12 +236,12 @@ module cpt_page_walker_checker
   ));
 
   a_axi_req_aligned :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_axi_req_valid |-> walker_axi_req_addr[2:0] == 3'b000);
 
   // A waiting fill is withdrawn only by a bump, which makes it stale
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_ptlb_fill_valid && !ptlb_walker_fill_ready |=>
       (walker_ptlb_fill_valid && $stable(
       walker_ptlb_fill
@@ -243,77 +249,70 @@ module cpt_page_walker_checker
 
   // Epoch rule: no fill with an old epoch, none in a bump cycle
   a_fill_epoch :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_ptlb_fill_valid |-> walker_ptlb_fill.epoch == walker_epoch && !sd_walker_bump);
 
   a_fill_not_old :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) fill_fire |-> !fill_old_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) fill_fire |-> !fill_old_q);
 
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) ##1 walker_epoch == $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) ##1 walker_epoch == $past(
       walker_epoch
   ) + EPOCH_W'($past(
       sd_walker_bump
   )));
 
   a_trigger :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) walker_rwalk_trigger_valid == fill_fire);
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) walker_rwalk_trigger_valid == fill_fire);
 
   // One read outstanding per walk
   a_one_read :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     axi_fire |-> !outstanding_q[walker_axi_req_walk]);
 
   a_resp_owed :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     axi_walker_resp_valid |-> outstanding_q[axi_walker_resp_walk]);
 
   // A marked walk never answers, also not in the mark's own cycle
   a_marked_silent :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_lookup_ans_valid |-> !marked_q[event_walk] && !covered_now[event_walk]);
 
   // Slot bookkeeping
   a_slot_new :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) req_fire |-> (attached_q & req_bit) == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) req_fire |-> (attached_q & req_bit) == '0);
 
   a_ans_slots :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_lookup_ans_valid |-> walker_lookup_ans_slots != '0 &&
       (walker_lookup_ans_slots & ~attached_q) == '0);
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_lookup_idle |-> walker_axi_active == '0 && !walker_ptlb_fill_valid);
-
-  // A flop that starts in a random state and only sees rst_n at its first
-  // clock edge is still unknown before that edge, so the reset checks start
-  // after the first edge of the simulation. The flag is read as a sampled
-  // value, because disable iff would see it already set at that edge.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
 
   // Outputs in reset and in the first cycle after it
   a_quiet_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !up_q |->
+  assert property (@(posedge clk) reset_seen && !up_q |->
     !walker_axi_req_valid && !walker_lookup_ans_valid && !walker_ptlb_fill_valid &&
       !walker_lookup_req_ready);
 
   // Read bound per attempt, and no epoch wrap inside an attempt
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_walk
     a_read_bound :
-    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       walk_state[w] != STATE_IDLE |->
         reads_q[w] <= ((xlate_e'(walk_xlate[w]) inside {XLATE_S, XLATE_VS}) ?
                        READ_COUNT_W'(READS_SINGLE) : READ_COUNT_W'(READS_NESTED)));
 
     a_no_wrap :
-    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       sd_walker_bump && (walk_state[w] inside {STATE_ISSUE, STATE_WAIT}) |->
         walker_epoch + 1'b1 != walk_epoch[w]);
 
     c_restart :
-    cover property (@(posedge clk) disable iff (!up_q || !rst_n)
+    cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       event_valid && !event_start && event_walk == WALK_W'(w) && covered_now[w]);
   end
 
@@ -321,7 +320,7 @@ module cpt_page_walker_checker
   // and the cycle its result is applied, and a probe or fill never happens
   // without a current context.
   a_probe_state :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     event_probe |=> probe_valid_q && probe_walk_q == NUM_WALKS'(1) << $past(
       event_walk
   ) && walk_state[$past(
@@ -329,90 +328,90 @@ module cpt_page_walker_checker
   )] == STATE_PROBE);
 
   a_probe_to_apply :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     probe_valid_q |=> apply_valid_q && apply_walk_q == $past(
       probe_walk_q
   ));
 
   a_probe_onehot :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q |-> $onehot(
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) probe_valid_q |-> $onehot(
       probe_walk_q
   ));
 
   for (genvar w = 0; w < NUM_WALKS; w++) begin : g_probe_owned
     a_probe_state_owned :
-    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       walk_state[w] == STATE_PROBE |->
         (probe_valid_q && probe_walk_q[w]) || (apply_valid_q && apply_walk_q[w]));
 
     a_probe_two_cycles :
-    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       apply_valid_q && apply_walk_q[w] |=> walk_state[w] != STATE_PROBE);
 
     a_probe_no_event :
-    assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       ((probe_valid_q && probe_walk_q[w]) || (apply_valid_q && apply_walk_q[w])) && event_valid
         |-> event_walk != WALK_W'(w));
 
     // A walk that starts again after a restart begins a new attempt
     c_second_attempt :
-    cover property (@(posedge clk) disable iff (!up_q || !rst_n)
+    cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
       event_valid && event_start && event_walk == WALK_W'(w) && attempts_q[w] != '0);
   end
 
   // Two probes in flight, one comparing and one applied
   c_probe_overlap :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_valid_q && apply_valid_q);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) probe_valid_q && apply_valid_q);
 
   a_fill_context :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |-> event_ctx_valid);
 
   a_probe_from_event :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     event_probe |-> event_valid && step_issue && event_ctx_valid);
 
   a_lookup_from_probe :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     (s1_lookup_valid || g_lookup_valid) |-> probe_valid_q);
 
   // Fills only from a walk of the current epoch, and never in a bump cycle
   a_fill_current :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |->
       event_valid && !event_start && !sd_walker_bump && event_epoch == walker_epoch);
 
   a_wc_fill_not_old :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     (s1_fill_valid || g_fill_valid) |-> !attempt_old_q[event_walk]);
 
   // Registered walk-cache fills: written in the cycle after their event, and
   // only while their epoch is current and their context index is not evicted
   a_fill_write_s1 :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) s1_fill_write |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) s1_fill_write |-> $past(
       s1_fill_valid
   ));
 
   a_fill_write_g :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) g_fill_write |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) g_fill_write |-> $past(
       g_fill_valid
   ));
 
   a_fill_write_current :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     (s1_fill_write || g_fill_write) |->
       !sd_walker_bump && wc_fill_epoch == walker_epoch &&
       !(ctx_evict_valid && ctx_evict_idx == wc_fill_ctx));
 
   c_fill_write_dropped :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) $past(
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) $past(
       s1_fill_valid || g_fill_valid
   ) && sd_walker_bump);
 
   // A replayed G-stage leaf never comes with a read return, and only S1 and
   // VS walks start from the stage-1 cache without a G-stage translation
   a_replay_event :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     event_replay |-> !axi_walker_resp_valid && walk_state[event_walk] == STATE_REPLAY);
 
   // The registered start pick is the lowest slot in START or REPLAY
@@ -431,7 +430,7 @@ module cpt_page_walker_checker
   end
 
   a_start_pick :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     !axi_walker_resp_valid |-> event_valid == start_expected &&
       (!start_expected || (event_walk == start_expected_walk &&
                            event_start == (walk_state[start_expected_walk] == STATE_START))));
@@ -439,35 +438,35 @@ module cpt_page_walker_checker
   // A G-stage cache entry is a pointer with no leaf bits, or a leaf with R, A
   // and U set, which lets the cache keep those three as one bit
   a_g_fill_bits :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     g_fill_valid |-> (g_fill_perm == '0) ||
       (g_fill_perm.r && g_fill_perm.a && g_fill_perm.u));
 
   a_replay_no_start :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n) !(event_replay && event_start));
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) !(event_replay && event_start));
 
   c_s1_hit :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_s1_hit);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) probe_s1_hit);
 
   c_g_hit :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) probe_g_hit);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) probe_g_hit);
 
   c_replay :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) event_replay);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) event_replay);
 
   // The mark meets the answer in the same cycle
   c_mark_at_answer :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     event_valid && !event_start && !step_issue && covered_now[event_walk] &&
       !marked_q[event_walk]);
 
   c_join :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) walker_lookup_ans_valid && !$onehot(
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) walker_lookup_ans_valid && !$onehot(
       walker_lookup_ans_slots
   ));
 
   c_fill_withdrawn :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) $past(
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) $past(
       walker_ptlb_fill_valid && !ptlb_walker_fill_ready
   ) && !walker_ptlb_fill_valid);
 

@@ -39,89 +39,92 @@ module cpt_range_tlb_checker
     input logic         [RANGE_ENTRIES-1:0] lookup_match_s1
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // Fill handshake
   a_fill_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       rtlb_rwalk_fill_ready |-> !sd_rtlb_inv_valid && !sd_apply_q);
 
-  // Nothing is accepted in reset. The check starts after the first edge,
-  // because a flop from a random start state sees rst_n only at that edge.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   a_fill_closed_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !rtlb_rwalk_fill_ready);
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !rtlb_rwalk_fill_ready);
 
   a_fill_open_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && $past(
       rst_n
   ) && !sd_rtlb_inv_valid && !sd_apply_q |-> rtlb_rwalk_fill_ready);
 
   // The walker fills no range whose every access faults, so A is set at each
   // stage and U at the G stage, and these bits are not stored
   a_fill_accessible :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       rwalk_rtlb_fill_valid |->
       (rwalk_rtlb_fill.stage == STAGE_G || rwalk_rtlb_fill.perm_s1.a) &&
       (rwalk_rtlb_fill.stage inside {STAGE_S, STAGE_VS} ||
        rwalk_rtlb_fill.perm_g.a && rwalk_rtlb_fill.perm_g.u));
 
   a_fill_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(fill_set));
 
   a_fill_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (fill_set != '0) == (rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready));
 
   // An invalid entry is taken before any valid one
   a_victim_free_first :
-  assert property (@(posedge clk) disable iff (!rst_n) !(&valid_q) |-> !valid_q[fill_victim]);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(&valid_q) |-> !valid_q[fill_victim]);
 
   // Shootdown timing and effect: the compare against the last page, the
   // apply against the first page, then done
   a_apply_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_rtlb_inv_valid |=> sd_apply_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_rtlb_inv_valid |=> sd_apply_q);
 
   a_done_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_apply_q |=> rtlb_sd_inv_done);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_apply_q |=> rtlb_sd_inv_done);
 
   a_done_only_after :
-  assert property (@(posedge clk) disable iff (!rst_n) rtlb_sd_inv_done |-> $past(sd_apply_q));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rtlb_sd_inv_done |-> $past(
+      sd_apply_q
+  ));
 
   // The shootdown owns the key register for both cycles, so the front end
   // holds lookups, and a new command never starts in the apply cycle
   a_no_lookup_in_match :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       !(lookup_tlb_valid_s1 && (sd_rtlb_inv_valid || sd_apply_q)));
 
   a_one_command :
-  assert property (@(posedge clk) disable iff (!rst_n) !(sd_rtlb_inv_valid && sd_apply_q));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(sd_rtlb_inv_valid && sd_apply_q));
 
   a_hit_after_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) rtlb_lookup_hit_s2 |-> $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rtlb_lookup_hit_s2 |-> $past(
       lookup_tlb_valid_s1
   ));
 
   for (genvar i = 0; i < RANGE_ENTRIES; i++) begin : g_entry
     // A hit reports A and U from the key's stage, which must be the entry's
     a_match_stage :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         lookup_match_s1[i] |-> entry[i].stage == lookup_tlb_key_s1.stage);
 
     a_base_not_above_limit :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         valid_q[i] |-> entry[i].base <= entry[i].limit);
 
     a_sd_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) sd_hit[i] |=> !valid_q[i]);
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_hit[i] |=> !valid_q[i]);
 
     a_evict_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         ctx_evict_valid && valid_q[i] && (entry[i].ctx == ctx_evict_idx) && !fill_set[i]
         |=> !valid_q[i]);
 
     a_fill_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) fill_set[i] |=> valid_q[i]);
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fill_set[i] |=> valid_q[i]);
   end
 
 endmodule

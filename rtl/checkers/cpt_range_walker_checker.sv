@@ -29,6 +29,12 @@ module cpt_range_walker_checker
     input logic vs_node_covered
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   logic core_up_q;
   logic req_fire;
   logic burst_open_q;
@@ -77,41 +83,41 @@ module cpt_range_walker_checker
 
   // One burst at a time, each drained to its eighth beat
   a_one_burst :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) req_fire |-> !burst_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) req_fire |-> !burst_open_q);
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) axi_rwalk_beat_valid |-> burst_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) axi_rwalk_beat_valid |-> burst_open_q);
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     axi_rwalk_beat_valid |-> axi_rwalk_beat_last == (beat_count_q == 3'd7));
 
   a_drained :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) burst_open_q |-> !rwalk_lookup_idle);
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) burst_open_q |-> !rwalk_lookup_idle);
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_axi_req_valid && !axi_rwalk_req_ready |=> rwalk_axi_req_valid && $stable(
       rwalk_axi_req_addr
   ));
 
   a_req_aligned :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_axi_req_valid |-> rwalk_axi_req_addr[5:0] == '0);
 
   // Fills
   a_fill_fresh :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |-> !search_stale_q && !sd_walker_bump);
 
   a_fill_range :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |-> rwalk_rtlb_fill.valid && rwalk_rtlb_fill.base <= rwalk_rtlb_fill.limit);
 
   // No fill whose every access faults, which is what lets the range TLB drop
   // these bits
   a_fill_accessible :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid |->
       (rwalk_rtlb_fill.stage == STAGE_G || rwalk_rtlb_fill.perm_s1.a) &&
       (rwalk_rtlb_fill.stage inside {STAGE_S, STAGE_VS} ||
@@ -119,7 +125,7 @@ module cpt_range_walker_checker
 
   // A fill is withdrawn only because its search went stale
   a_fill_stable :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && !rtlb_rwalk_fill_ready |=>
       (rwalk_rtlb_fill_valid && $stable(
       rwalk_rtlb_fill
@@ -128,68 +134,65 @@ module cpt_range_walker_checker
   // The kept G range never outlives its search, so no shootdown, VMID switch
   // or table change can leave a stale one behind
   a_g_range_cleared :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) start |=> !grange_valid_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) start |=> !grange_valid_q);
 
   // A G range just found covers the page it was searched for, which is what
   // keeps COVER from starting the same G search twice
   a_g_range_covers :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) $rose(
       grange_valid_q
   ) |-> vs_node_covered);
 
   // Error pulses
   a_error_onehot :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) $onehot0(rwalk_regs_error));
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) $onehot0(
+      rwalk_regs_error
+  ));
 
   a_error_pulse :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_regs_error != '0 |=> rwalk_regs_error == '0);
 
   a_error_fresh :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_regs_error != '0 |-> !search_stale_q);
 
   // Idle and start
   a_idle_quiet :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_lookup_idle |-> !rwalk_rtlb_fill_valid && !rwalk_axi_req_valid && !burst_open_q);
 
   a_trigger_starts :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_lookup_idle && walker_rwalk_trigger_valid && trigger_starts |=> !rwalk_lookup_idle);
 
   a_trigger_ignored :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_lookup_idle && !(walker_rwalk_trigger_valid && trigger_starts) |=> rwalk_lookup_idle);
 
   // The front end loads no snapshot while a search runs
   a_snapshot_held :
-  assert property (@(posedge clk) disable iff (!core_up_q || !rst_n) !rwalk_lookup_idle |-> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) !rwalk_lookup_idle |-> $stable(
       lookup_snapshot
   ));
 
-  // Outputs in reset. The check starts after the first clock edge, because a
-  // random start state is still unknown before it.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   a_quiet_in_reset :
-  assert property (@(posedge clk) first_edge_seen && !core_up_q |->
+  assert property (@(posedge clk) reset_seen && !core_up_q |->
     !rwalk_axi_req_valid && !rwalk_rtlb_fill_valid && rwalk_regs_error == '0 && rwalk_lookup_idle);
 
   c_fill_vsg :
-  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && rtlb_rwalk_fill_ready && rwalk_rtlb_fill.stage == STAGE_VSG);
 
   c_fill_withdrawn :
-  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n)
     rwalk_rtlb_fill_valid && !rtlb_rwalk_fill_ready ##1 !rwalk_rtlb_fill_valid);
 
   c_error_axi :
-  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n) rwalk_regs_error[1]);
+  cover property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) rwalk_regs_error[1]);
 
   c_error_depth :
-  cover property (@(posedge clk) disable iff (!core_up_q || !rst_n) rwalk_regs_error[2]);
+  cover property (@(posedge clk) disable iff (!reset_seen || !core_up_q || !rst_n) rwalk_regs_error[2]);
 
 endmodule
 

@@ -37,6 +37,12 @@ module cpt_regs_checker
     input logic [          120:0] staging
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam int unsigned SEQ_WINDOW = 8;
 
   logic [SEQ_W-1:0] retired_seq_q;
@@ -76,20 +82,22 @@ module cpt_regs_checker
 
   // APB
   a_pready_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) && psel && penable |-> pready);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && $past(
+      rst_n
+  ) && psel && penable |-> pready);
 
   a_error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pslverr |-> access);
 
   a_error_cases :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> pslverr == expect_error);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) access |-> pslverr == expect_error);
 
   a_read_data_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       !(access && !pwrite) || write_only |-> prdata == '0);
 
   a_no_change_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |=> $stable(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pslverr |=> $stable(
       staging
   ) && $stable(
       timeout_q
@@ -106,48 +114,48 @@ module cpt_regs_checker
   ) -> fail_pending_q));
 
   a_no_push_on_error :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> !regs_ring_push_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pslverr |-> !regs_ring_push_valid);
 
   a_push_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       regs_ring_push_valid |-> ring_regs_push_ready && access && pwrite);
 
   // Sequence numbers
   a_retire_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ring_regs_retire_valid |-> ring_regs_retire_seq == retired_seq_q + 1'b1);
 
   a_retire_pushed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ring_regs_retire_valid |-> (ring_regs_retire_seq - complete_seq_q) <=
           (submit_seq_q - complete_seq_q));
 
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (submit_seq_q - complete_seq_q) <= 16'(SEQ_WINDOW));
 
   a_complete_below_retired :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (retired_seq_q - complete_seq_q) <= (submit_seq_q - complete_seq_q));
 
   a_failed_seq_shown :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       failed_seq == (fail_pending_q ? complete_seq_q + 1'b1 : '0));
 
   a_held_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       fail_pending_q && !fail_ack |=> fail_pending_q && $stable(
       complete_seq_q
   ));
 
   a_ack_steps_over :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       fail_ack |=> !fail_pending_q && complete_seq_q == $past(
       complete_seq_q
   ) + 1'b1);
 
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) irq == |(irq_status_q & irq_enable_q));
 
 endmodule
 

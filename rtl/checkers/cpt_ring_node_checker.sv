@@ -47,6 +47,12 @@ module cpt_ring_node_checker
     input logic        hold_starve_own
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam logic [1:0] HOLD_EMPTY = 2'd0;
   localparam logic [2:0] LOAD_MARKER = 3'd1;
   localparam logic [2:0] LOAD_LOCAL = 3'd2;
@@ -127,7 +133,7 @@ module cpt_ring_node_checker
 
   // Link handshakes
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ring_out_valid && !ring_out_ready |=> ring_out_valid && $stable(
       ring_out_flit
   ) && $stable(
@@ -135,93 +141,93 @@ module cpt_ring_node_checker
   ));
 
   a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ring_sd_cmd_valid && !sd_ring_cmd_ready |=> ring_sd_cmd_valid && $stable(
       ring_sd_cmd
   ));
 
   // Framing: a header, then two page flits unless it is a marker
   a_start_on_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       flit_sent |-> ring_out_start == (flits_left_q == 2'd0));
 
   a_refuse_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rst_n && $past(
       rst_n
   ) && !ring_in_ready |-> rx_count == 2'd2);
 
   a_no_flit_past_full :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_count <= 2'd2 && rx_held <= 2'd2);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) rx_count <= 2'd2 && rx_held <= 2'd2);
 
   // Occupancy: the hold register is either the engine's or the forwarding
   // register, never both
   a_three_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       32'(rx_count) + 32'(hold_state != HOLD_EMPTY) <= 3);
 
   a_engine_only_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       engine_busy_q |-> !ring_sd_cmd_valid && !ring_out_valid);
 
   a_done_after_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_ring_done |-> engine_busy_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_ring_done |-> engine_busy_q);
 
   a_forward_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       flit_sent && ring_out_start && (ring_out_flit[OP_LSB+:3] != 3'd0) |-> applied_q);
 
   // Initiator
   a_push_only_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       regs_ring_push_valid |-> ring_regs_push_ready);
 
   a_retire_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ring_regs_retire_valid && retired_once_q |-> ring_regs_retire_seq == last_retired_q + 1'b1);
 
   a_outstanding_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) sent_count <= 3'd4 && queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sent_count <= 3'd4 && queue_count <= 3'd4);
 
   a_no_start_while_purging :
-  assert property (@(posedge clk) disable iff (!rst_n) load == LOAD_LOCAL |-> !purging);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) load == LOAD_LOCAL |-> !purging);
 
   // Own markers: numbered from 0 at the link reset, one up per marker, and
   // started under the local command rule
   a_marker_numbers_run_on :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       own_marker_sent |-> own_marker_seq == (marker_seen_q ? marker_sent_q + 1'b1 : '0));
 
   a_marker_start_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       load == LOAD_MARKER |-> hold_state == HOLD_EMPTY && rx_held <= 2'd1);
 
   // Fairness: hold-back, marks and the injection bound
   a_held_back_no_local :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       load == LOAD_LOCAL |-> hold_mask == '0 || starving);
 
   a_starving_marks :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_start && starving |=> hold_starve_own);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) ring_start && starving |=> hold_starve_own);
 
   a_not_held_for_self :
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_mask[node_id]);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !hold_mask[node_id]);
 
   a_wait_count_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_count) <= STARVE_THRESHOLD);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) 32'(wait_count) <= STARVE_THRESHOLD);
 
   a_wait_count_clears :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count == 3'd0 |=> wait_count == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) queue_count == 3'd0 |=> wait_count == '0);
 
   a_release_marker_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       load == LOAD_RELEASE |-> hold_state == HOLD_EMPTY && rx_held <= 2'd1 &&
       (queue_count == 3'd0 || hold_mask != '0) && !purging);
 
   a_injection_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(inject_wait_q) <= INJECT_BOUND);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) 32'(inject_wait_q) <= INJECT_BOUND);
 
   a_push_seq_follows :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       regs_ring_push_valid && retired_once_q && (sent_count + queue_count == 3'd0)
       |-> regs_ring_push_seq == last_retired_q + 1'b1);
 

@@ -40,6 +40,12 @@ module cpt_shootdown_checker
     input logic dtlb_inv_ack
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   // Per-node figure of the specification, from accept to done
   localparam int unsigned SD_CYCLE_BOUND = 300;
   localparam int unsigned CYCLE_W = 10;
@@ -157,35 +163,35 @@ module cpt_shootdown_checker
 
   // One command at a time
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fence_accept && ring_accept));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(fence_accept && ring_accept));
 
   a_accept_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_accept |-> !open_q && !sd_lookup_hold);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) cmd_accept |-> !open_q && !sd_lookup_hold);
 
   // The hold covers the whole command, and every step happens inside it
   a_hold_covers :
-  assert property (@(posedge clk) disable iff (!rst_n) open_q |-> sd_lookup_hold);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) open_q |-> sd_lookup_hold);
 
   a_steps_inside :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sd_walker_bump || sd_walker_wc_inv_valid || sd_ptlb_inv_valid || sd_rtlb_inv_valid ||
       l1_inv_valid |-> open_q);
 
   // The key register is ours only in the bump cycle and the range TLB's
   // compare cycle, both under the hold, after the pipeline has drained
   a_key_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sd_lookup_key_load == (sd_walker_bump || sd_rtlb_inv_valid));
 
   a_key_load_held :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_lookup_key_load |-> sd_lookup_hold);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_lookup_key_load |-> sd_lookup_hold);
 
   // Bump once, after two idle cycles under the hold
   a_bump_once :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_walker_bump |-> !bumped_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_walker_bump |-> !bumped_q);
 
   a_bump_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_walker_bump |-> lookup_sd_idle && $past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_walker_bump |-> lookup_sd_idle && $past(
       lookup_sd_idle
   ) && $past(
       lookup_sd_idle, 2
@@ -197,27 +203,27 @@ module cpt_shootdown_checker
 
   // Step 3 requests follow the bump
   a_step3_after_bump :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sd_ptlb_inv_valid || sd_rtlb_inv_valid || sd_walker_wc_inv_valid |-> bumped_q);
 
   a_rtlb_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_rtlb_inv_valid |-> !rtlb_sent_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_rtlb_inv_valid |-> !rtlb_sent_q);
 
   a_wc_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_walker_wc_inv_valid |-> !wc_seen_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_walker_wc_inv_valid |-> !wc_seen_q);
 
   a_ptlb_once :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_ptlb_inv_valid |-> !ptlb_sent_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_ptlb_inv_valid |-> !ptlb_sent_q);
 
   a_ptlb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       sd_ptlb_inv_valid && !ptlb_sd_inv_ready |=> sd_ptlb_inv_valid && $stable(
       sd_ptlb_inv
   ));
 
   // Probe only for short S spans, or VS spans while no split entry can exist
   a_probe_choice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ptlb_accept && (sd_ptlb_inv.mode == PTLB_INV_PROBE)
       |-> (sd_ptlb_inv.cmd.op == OP_INV_RANGE) &&
           (sd_ptlb_inv.cmd.last_page >= sd_ptlb_inv.cmd.first_page) &&
@@ -225,66 +231,60 @@ module cpt_shootdown_checker
           (!sd_ptlb_inv.cmd.stage_vs || !split_q));
 
   a_clear_choice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       ptlb_accept |-> (sd_ptlb_inv.mode == PTLB_INV_CLEAR) == (sd_ptlb_inv.cmd.op == OP_INV_ALL));
 
   // L1 invalidate after the pre-bump responses, stable and held until both acknowledge
   a_l1_after_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       l1_inv_valid |-> bumped_q && (pre_bump_q == '0));
 
   a_l1_once :
-  assert property (@(posedge clk) disable iff (!rst_n) l1_inv_valid && !$past(
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) l1_inv_valid && !$past(
       l1_inv_valid
   ) |-> !l1_raised_q);
 
   a_l1_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       l1_inv_valid && !l1_acked |=> l1_inv_valid && $stable(
       l1_inv
   ));
 
   a_l1_release :
-  assert property (@(posedge clk) disable iff (!rst_n) l1_acked |=> !l1_inv_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) l1_acked |=> !l1_inv_valid);
 
   // Done once per accepted command, after both halves
   a_fence_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) fence_done |-> fence_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fence_done |-> fence_open_q);
 
   a_ring_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n) sd_ring_done |-> ring_open_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) sd_ring_done |-> ring_open_q);
 
   a_done_after_both :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       done |-> bumped_q && wc_seen_q && rtlb_seen_q && ptlb_seen_q && l1_seen_q);
 
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) done |=> !fence_done && !sd_ring_done);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |=> !fence_done && !sd_ring_done);
 
   a_cycle_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       open_q |-> cycles_q <= CYCLE_W'(SD_CYCLE_BOUND));
 
-  // A flop that starts in a random state and only sees rst_n at its first
-  // clock edge is still unknown before that edge, so the reset check starts
-  // after the first edge of the simulation.
-  bit first_edge_seen = 1'b0;
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   a_reset_quiet :
-  assert property (@(posedge clk) first_edge_seen && !rst_n |-> !fence_ready && !sd_ring_cmd_ready &&
+  assert property (@(posedge clk) reset_seen && !rst_n |-> !fence_ready && !sd_ring_cmd_ready &&
                  !fence_done && !sd_ring_done && !sd_lookup_hold && !sd_walker_bump &&
                  !sd_walker_wc_inv_valid && !sd_ptlb_inv_valid && !sd_rtlb_inv_valid &&
                  !l1_inv_valid);
 
   c_both_sources :
-  cover property (@(posedge clk) disable iff (!rst_n) fence_valid && ring_sd_cmd_valid && cmd_accept);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) fence_valid && ring_sd_cmd_valid && cmd_accept);
 
   c_drain_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) bumped_q && !l1_raised_q && (pre_bump_q != '0));
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) bumped_q && !l1_raised_q && (pre_bump_q != '0));
 
   c_acks_together :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       l1_inv_valid && itlb_inv_ack && dtlb_inv_ack && !itlb_acked_q && !dtlb_acked_q);
 
 endmodule

@@ -38,6 +38,12 @@ module cpt_walk_cache_checker
     input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PAGE_W+DATA_W-1:0] entry
 );
 
+  // Checks start at the first reset. The reset synchronizers have no reset of
+  // their own, so the unit's reset is unknown until its input has been low at
+  // two edges.
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+
   localparam int unsigned LEVEL_BITS = 9;
 
   typedef struct packed {
@@ -133,16 +139,16 @@ module cpt_walk_cache_checker
 
   // Lookup result
   a_hit_picked :
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid_q |-> result_expected)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) lookup_valid_q |-> result_expected)
   else $fatal(1, "hit differs from the picked entry");
 
   a_pick_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       expect_hit |-> lookup_select == expect_select)
   else $fatal(1, "pick is not the deepest level at its lowest index");
 
   a_hit_after_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) wc_walker_hit |-> lookup_valid_q)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) wc_walker_hit |-> lookup_valid_q)
   else $fatal(1, "hit without a lookup");
 
   // Fill
@@ -152,16 +158,16 @@ module cpt_walk_cache_checker
 
   // Page bits below the shallowest level are not stored
   a_fill_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       walker_wc_fill_valid |-> int'(walker_wc_fill_level) >= int'(MIN_LEVEL))
   else $fatal(1, "fill below the shallowest stored level");
 
   a_fill_one_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_set))
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(fill_set))
   else $fatal(1, "fill writes more than one entry");
 
   a_fill_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (fill_set != '0) == (walker_wc_fill_valid && !fill_drop))
   else $fatal(1, "fill written or dropped wrongly");
 
@@ -176,39 +182,39 @@ module cpt_walk_cache_checker
   end
 
   a_fill_own_level :
-  assert property (@(posedge clk) disable iff (!rst_n) (fill_set & ~fill_level_group) == '0)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) (fill_set & ~fill_level_group) == '0)
   else $fatal(1, "fill written to an entry of another level");
 
   a_fill_free_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       (fill_set & valid_q) != '0 |-> (valid_q | ~fill_level_group) == '1)
   else $fatal(1, "valid entry replaced while one of its level is free");
 
   for (genvar i = 1; i < ENTRIES; i++) begin : g_order
     a_level_order :
-    assert property (@(posedge clk) disable iff (!rst_n) stored[i].level >= stored[i-1].level)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) stored[i].level >= stored[i-1].level)
     else $fatal(1, "a deeper level above a shallower one");
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_tag
     a_tag_only :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         (wide_page[i] & ((PN_W'(1) << (LEVEL_BITS * stored[i].level)) - PN_W'(1))) == '0)
     else $fatal(1, "page bits below an entry's level stored");
   end
 
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_fill_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) fill_set[i] |=> valid_q[i])
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) fill_set[i] |=> valid_q[i])
     else $fatal(1, "filled entry not valid");
 
     // Invalidated contexts leave nothing behind
     a_inv_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n) !(valid_q[i] && inv_ctx_q[stored[i].ctx]))
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !(valid_q[i] && inv_ctx_q[stored[i].ctx]))
     else $fatal(1, "invalidated context still cached");
 
     a_evict_cleared :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         ctx_evict_valid && valid_q[i] && (stored[i].ctx == ctx_evict_idx) && !fill_set[i]
         |=> !valid_q[i])
     else $fatal(1, "evicted context still cached");

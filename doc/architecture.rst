@@ -83,8 +83,8 @@ Every unit is built and instantiated in the top level.
 Types, widths and the permission-check functions live in ``cpt_pkg``, and the
 top is ``cpt_top``. The SRAM sits behind ``cpt_ram_1rw``, wide enabled register
 banks behind ``cpt_clock_gate`` and each reset behind ``cpt_reset_sync``
-(asynchronous assert, synchronous release). The assertions of each unit are in
-a bound checker module ``cpt_<unit>_checker`` under ``rtl/checkers``.
+(assert and release both on ``clk``, see `Reset`_). The assertions of each unit
+are in a bound checker module ``cpt_<unit>_checker`` under ``rtl/checkers``.
 
 Lookup pipeline
 ---------------
@@ -675,14 +675,34 @@ Reset
 -----
 
 ``rst_n`` resets all control state: valid bits, slots, the snapshot, walks, the
-fill queue, the context table, the epoch and, once built, the command queue and
-the ring buffers. SRAM contents need no reset because the valid bits are flops.
-While ``rst_n`` is asserted every valid and ready output is low, including
-ARVALID and RREADY. ``axi_rst_n`` resets only the per-ID owed-data flops of the
-AXI master and is asserted together with the L2. Both resets are synchronized
-in the top level. After ``rst_n`` releases, the first snapshot is loaded from
-the context inputs before any request is accepted, so the first request waits
-a few cycles and then misses.
+fill queue, the context table, the epoch, the command queue and the ring
+buffers. SRAM contents need no reset because the valid bits are flops. While
+the core reset is asserted every valid and ready output is low, including
+ARVALID and RREADY. After it releases, the first snapshot is loaded from the
+context inputs before any request is accepted, so the first request waits a few
+cycles and then misses.
+
+``axi_rst_n`` resets the state that has to outlive a core reset, because the L2
+and the ring keep running: the per-ID owed-data flops and the AR valid flag
+(``ar_valid_q``) of the AXI master, its link-up flag (``link_up_q``) and the
+ring node's marker count. It is asserted together with the L2.
+
+Both resets are synchronized in the top level, and each synchronizer takes the
+assertion as well as the release through its two flops on ``clk``. The block
+therefore enters reset two edges after ``rst_n`` falls, runs normally until
+then, and needs a running clock to enter reset at all. We do it this way
+because the two reset domains meet inside the block. Core-reset flops feed
+link-reset flops (RREADY into the owed bits, the walkers' requests
+into ``ar_valid_q`` and the clock gate of the AR register, the marker flag into
+the marker count), and the ring handshakes and flit data go to neighbours that
+are not in reset. A core reset that cleared its flops in mid-cycle would reach
+these endpoints at different times. For example, the L2 could take the RLAST
+beat of an ID on a RREADY that the owed bit saw already low, and that ID would
+never be free again. With both resets changing just after an edge, each of
+these paths is an ordinary one-cycle path. The synchronizer flops have no
+reset of their own, since they flush to zero within two edges while the input
+is low. The persist-ordering controller keeps an asynchronous assertion in
+its own synchronizer, because its neighbours are reset with it.
 
 A link reset is only ever asserted together with the core reset, as the
 interface specification requires, because a walk cannot survive the loss of its

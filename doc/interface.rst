@@ -8,11 +8,24 @@ All ports are synchronous to ``clk``. Widths and types come from ``cpt_pkg``.
 Clock and reset
 ---------------
 
-There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state. Both are asynchronous and active low, and each goes through a two-flop synchronizer, so the block leaves reset two rising edges after the input is released.
+There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state. Both are asynchronous and active low. The block samples each of them on ``clk`` through a two-flop synchronizer, for assertion as well as release, so it enters and leaves reset only at rising edges of ``clk``, wherever in the cycle the input changes. The clock must therefore run while a reset is asserted, and a reset input must be low at two consecutive rising edges to be sure to take effect.
 
-While ``rst_n`` is asserted, and until its synchronizer has released, every ``valid`` and ``ready`` output is low, ``pready`` is low and ``irq`` is low. The one exception is ``axi_arvalid`` during a reset of ``rst_n`` alone: an address already presented stays valid until ``axi_arready``, as AXI requires, and no new address is presented. ``axi_rready`` rises in the first cycle after both synchronizers have released. No port accepts a transfer while the logic behind it is in reset. After reset the block loads its first context snapshot before it raises ``ready``, and the first request is then accepted normally and misses.
+The table gives the cycles. Cycle n is the cycle that ends with a rising edge, and an output is high in cycle n when that edge samples it high.
 
-``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets only the record of which AXI IDs still owe read data and the count of purge markers the node has sent. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
+.. list-table:: Reset timing
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Input
+     - Outputs
+   * - ``rst_n`` low at the edge that ends cycle a
+     - every ``valid`` and ``ready`` output, ``pready`` and ``irq`` low from cycle a+2
+   * - ``rst_n`` (and ``axi_rst_n``) high at the edge that ends cycle r
+     - ``axi_rready``, ``pready``, ``fence_ready`` and ``ring_in_ready`` rise in cycle r+3, ``itlb_req_ready`` and ``dtlb_req_ready`` in r+4, after the first context snapshot is loaded
+
+In cycles a and a+1 the block still runs and can complete transfers on any port, and whatever it accepts then is lost with the reset. No port accepts a transfer while the logic behind it is in reset. An input that changes within the synchronizer's setup window of one of these edges can be taken one edge later, which moves the outputs one cycle later. From power-up the outputs are unknown until ``rst_n`` has been low at two rising edges. The one exception to the quiet outputs is ``axi_arvalid`` during a reset of ``rst_n`` alone: an address already presented stays valid until ``axi_arready``, as AXI requires, and no new address is presented. The first request after reset is accepted normally and misses.
+
+``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets the record of which AXI IDs still owe read data, the address held on AR and the count of purge markers the node has sent. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
 
 Ports
 -----

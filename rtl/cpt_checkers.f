@@ -12,3 +12,4 @@ rtl/checkers/cpt_ring_node_checker.sv
 rtl/checkers/cpt_regs_checker.sv
 rtl/checkers/cpt_range_walker_checker.sv
 rtl/checkers/cpt_fill_race_checker.sv
+rtl/checkers/cpt_shootdown_bound_checker.sv

@@ -46,10 +46,6 @@ module cpt_shootdown_checker
   bit reset_seen = 1'b0;
   always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
 
-  // Per-node figure of the specification, from accept to done
-  localparam int unsigned SD_CYCLE_BOUND = 300;
-  localparam int unsigned CYCLE_W = 10;
-
   logic fence_accept;
   logic ring_accept;
   logic cmd_accept;
@@ -66,7 +62,6 @@ module cpt_shootdown_checker
   logic                 open_q;
   logic                 fence_open_q;
   logic                 ring_open_q;
-  logic [  CYCLE_W-1:0] cycles_q;
   logic                 bumped_q;
   logic                 split_q;
   logic [NUM_SLOTS-1:0] pre_bump_q;
@@ -88,7 +83,6 @@ module cpt_shootdown_checker
       open_q       <= 1'b0;
       fence_open_q <= 1'b0;
       ring_open_q  <= 1'b0;
-      cycles_q     <= '0;
       bumped_q     <= 1'b0;
       split_q      <= 1'b0;
       pre_bump_q   <= '0;
@@ -106,7 +100,6 @@ module cpt_shootdown_checker
         open_q       <= 1'b1;
         fence_open_q <= fence_accept;
         ring_open_q  <= ring_accept;
-        cycles_q     <= CYCLE_W'(1);
         bumped_q     <= 1'b0;
         wc_seen_q    <= 1'b0;
         ptlb_sent_q  <= 1'b0;
@@ -120,9 +113,6 @@ module cpt_shootdown_checker
           open_q       <= 1'b0;
           fence_open_q <= 1'b0;
           ring_open_q  <= 1'b0;
-        end
-        if (open_q && (cycles_q != '1)) begin
-          cycles_q <= cycles_q + CYCLE_W'(1);
         end
         if (sd_walker_bump) begin
           bumped_q <= 1'b1;
@@ -266,10 +256,6 @@ module cpt_shootdown_checker
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) done |=> !fence_done && !sd_ring_done);
-
-  a_cycle_bound :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-      open_q |-> cycles_q <= CYCLE_W'(SD_CYCLE_BOUND));
 
   a_reset_quiet :
   assert property (@(posedge clk) reset_seen && !rst_n |-> !fence_ready && !sd_ring_cmd_ready &&

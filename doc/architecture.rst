@@ -678,7 +678,7 @@ Reset
 fill queue, the context table, the epoch, the command queue and the ring
 buffers. SRAM contents need no reset because the valid bits are flops. While
 the core reset is asserted every valid and ready output is low, including
-ARVALID and RREADY. After it releases, the first snapshot is loaded from the
+RREADY, and ARVALID apart from the case at the end of this section. After it releases, the first snapshot is loaded from the
 context inputs before any request is accepted, so the first request waits a few
 cycles and then misses.
 
@@ -708,7 +708,9 @@ A link reset is only ever asserted together with the core reset, as the
 interface specification requires, because a walk cannot survive the loss of its
 read data. During a core reset alone, an address already on AR stays valid
 until the L2 takes it, since AXI never lets ARVALID fall early, and its data is
-then drained like any other owed beat.
+then drained like any other owed beat. This includes an address that a walker
+hands over at the last edge before the core reset takes effect, which appears
+on AR in the first reset cycle.
 
 Budgets
 -------

@@ -39,11 +39,15 @@ module cpt_range_tlb_checker
     input logic         [RANGE_ENTRIES-1:0] lookup_match_s1
 );
 
-  // Checks start at the first reset. The reset synchronizers have no reset of
-  // their own, so the unit's reset is unknown until its input has been low at
-  // two edges.
+  // Checks start once rst_n has been low at two edges in a row. The reset
+  // synchronizers have no reset of their own, so from a random start the
+  // unit's reset can pulse and release before the input reaches it.
+  bit reset_seen_last = 1'b0;
   bit reset_seen = 1'b0;
-  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    reset_seen_last <= rst_n === 1'b0;
+    if (rst_n === 1'b0 && reset_seen_last) reset_seen <= 1'b1;
+  end
 
   // Fill handshake
   a_fill_ready :

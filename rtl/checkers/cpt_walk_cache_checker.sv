@@ -38,11 +38,15 @@ module cpt_walk_cache_checker
     input logic [ENTRIES-1:0][CTX_W+LEVEL_W+PAGE_W+DATA_W-1:0] entry
 );
 
-  // Checks start at the first reset. The reset synchronizers have no reset of
-  // their own, so the unit's reset is unknown until its input has been low at
-  // two edges.
+  // Checks start once rst_n has been low at two edges in a row. The reset
+  // synchronizers have no reset of their own, so from a random start the
+  // unit's reset can pulse and release before the input reaches it.
+  bit reset_seen_last = 1'b0;
   bit reset_seen = 1'b0;
-  always @(posedge clk) if (rst_n === 1'b0) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    reset_seen_last <= rst_n === 1'b0;
+    if (rst_n === 1'b0 && reset_seen_last) reset_seen <= 1'b1;
+  end
 
   localparam int unsigned LEVEL_BITS = 9;
 

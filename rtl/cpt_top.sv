@@ -83,6 +83,7 @@ module cpt_top
 
   logic                                             core_rst_n;
   logic                                             link_rst_n;
+  logic                                             marker_rst_n;
 
   // Front end and context
   snapshot_t                                        lookup_snapshot;
@@ -200,12 +201,20 @@ module cpt_top
       .rst_out_n(core_rst_n)
   );
 
-  cpt_reset_sync #(
-      .SYNC_ASSERT(1'b1)
-  ) u_link_reset (
+  // The AXI side of the link reset acts at once, with the L2's own reset. The
+  // marker count faces running ring neighbours, so its copy waits for an edge.
+  cpt_reset_sync u_link_reset (
       .clk      (clk),
       .rst_in_n (axi_rst_n),
       .rst_out_n(link_rst_n)
+  );
+
+  cpt_reset_sync #(
+      .SYNC_ASSERT(1'b1)
+  ) u_marker_reset (
+      .clk      (clk),
+      .rst_in_n (axi_rst_n),
+      .rst_out_n(marker_rst_n)
   );
 
   // Front end
@@ -462,7 +471,7 @@ module cpt_top
   cpt_ring_node u_ring_node (
       .clk                    (clk),
       .rst_n                  (core_rst_n),
-      .link_rst_n             (link_rst_n),
+      .link_rst_n             (marker_rst_n),
       .node_id                (node_id),
       .ring_in_valid          (ring_in_valid),
       .ring_in_ready          (ring_in_ready),

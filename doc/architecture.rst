@@ -83,8 +83,8 @@ Every unit is built and instantiated in the top level.
 Types, widths and the permission-check functions live in ``cpt_pkg``, and the
 top is ``cpt_top``. The SRAM sits behind ``cpt_ram_1rw``, wide enabled register
 banks behind ``cpt_clock_gate`` and each reset behind ``cpt_reset_sync``
-(assert and release both on ``clk``, see `Reset`_). The assertions of each unit
-are in a bound checker module ``cpt_<unit>_checker`` under ``rtl/checkers``.
+(release on ``clk``, and assertion too where `Reset`_ says so). The assertions
+of each unit are in a bound checker module ``cpt_<unit>_checker`` under ``rtl/checkers``.
 
 Lookup pipeline
 ---------------
@@ -678,31 +678,42 @@ Reset
 fill queue, the context table, the epoch, the command queue and the ring
 buffers. SRAM contents need no reset because the valid bits are flops. While
 the core reset is asserted every valid and ready output is low, including
-RREADY, and ARVALID apart from the case at the end of this section. After it releases, the first snapshot is loaded from the
-context inputs before any request is accepted, so the first request waits a few
-cycles and then misses.
+RREADY, and ARVALID apart from the case at the end of this section. After it
+releases, the first snapshot is loaded from the context inputs before any
+request is accepted, so the first request waits a few cycles and then misses.
 
 ``axi_rst_n`` resets the state that has to outlive a core reset, because the L2
 and the ring keep running: the per-ID owed-data flops and the AR valid flag
 (``ar_valid_q``) of the AXI master, its link-up flag (``link_up_q``) and the
 ring node's marker count. It is asserted together with the L2.
 
-Both resets are synchronized in the top level, and each synchronizer takes the
-assertion as well as the release through its two flops on ``clk``. The block
-therefore enters reset two edges after ``rst_n`` falls, runs normally until
-then, and needs a running clock to enter reset at all. We do it this way
-because the two reset domains meet inside the block. Core-reset flops feed
-link-reset flops (RREADY into the owed bits, the walkers' requests
-into ``ar_valid_q`` and the clock gate of the AR register, the marker flag into
-the marker count), and the ring handshakes and flit data go to neighbours that
-are not in reset. A core reset that cleared its flops in mid-cycle would reach
-these endpoints at different times. For example, the L2 could take the RLAST
-beat of an ID on a RREADY that the owed bit saw already low, and that ID would
-never be free again. With both resets changing just after an edge, each of
-these paths is an ordinary one-cycle path. The synchronizer flops have no
-reset of their own, since they flush to zero within two edges while the input
-is low. The persist-ordering controller keeps an asynchronous assertion in
-its own synchronizer, because its neighbours are reset with it.
+The top level holds three synchronizers. The core reset's synchronizer takes
+the assertion as well as the release through its two flops on ``clk``, so the
+core enters reset two edges after ``rst_n`` falls, runs normally until then,
+and needs a running clock to enter reset at all. We do it this way because
+core-reset flops feed state that survives the reset and ports that running
+neighbours sample: RREADY goes into the owed bits, the walkers' requests into
+``ar_valid_q`` and the clock gate of the AR register, the marker flag into the
+marker count, and the ring handshakes and flit data to the next nodes. A core
+reset that cleared its flops in mid-cycle would reach these endpoints at
+different times. For example, the L2 could take the RLAST beat of an ID on a
+RREADY that the owed bit saw already low, and that ID would never be free
+again. With the core reset changing just after an edge, each of these paths is
+an ordinary one-cycle path. The synchronizer flops have no reset of their own,
+since they flush to zero within two edges while the input is low.
+
+The link reset is different, because the L2 is reset by the same input. Its
+synchronizer for the AXI master asserts at once and releases on the clock, so
+ARVALID and RREADY fall with the L2's own reset, as AXI asks of a master, and
+the owed record can never miss a read that the L2 takes or drops in its reset.
+These flops reach no output other than ARVALID and RREADY. Inside the block
+they reach the walkers' request handshakes and the master's ownership and beat
+registers, which can take a mid-cycle value at the next edge, but the core
+reset clears them at most two edges later, because ``axi_rst_n`` is only
+asserted while ``rst_n`` is. The marker count leads to the ring flit data, so a
+second synchronizer on ``axi_rst_n`` resets it with the assertion on the clock
+as well. The persist-ordering controller keeps an asynchronous assertion in its
+own synchronizer, because its neighbours are reset with it.
 
 A link reset is only ever asserted together with the core reset, as the
 interface specification requires, because a walk cannot survive the loss of its

@@ -37,8 +37,8 @@ module cpt_regs_checker
     input logic [          120:0] staging
 );
 
-  // Checks start once rst_n has been low at two edges in a row. The reset
-  // synchronizers have no reset of their own, so from a random start the
+  // Checks start once rst_n has been low at two edges in a row. The core
+  // reset synchronizer has no reset of its own, so from a random start the
   // unit's reset can pulse and release before the input reaches it.
   bit reset_seen_last = 1'b0;
   bit reset_seen = 1'b0;

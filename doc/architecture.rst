@@ -708,9 +708,10 @@ ARVALID and RREADY fall with the L2's own reset, as AXI asks of a master, and
 the owed record can never miss a read that the L2 takes or drops in its reset.
 These flops reach no output other than ARVALID and RREADY. Inside the block
 they reach the walkers' request handshakes and the master's ownership and beat
-registers, which can take a mid-cycle value at the next edge, but the core
-reset clears them at most two edges later, because ``axi_rst_n`` is only
-asserted while ``rst_n`` is. The marker count leads to the ring flit data, so a
+registers, which can take a mid-cycle value at the next edges, but the core
+reset clears them at most three edges later (two, or three when ``rst_n`` falls
+inside the synchronizer's setup window), because ``axi_rst_n`` is only asserted
+while ``rst_n`` is. The marker count leads to the ring flit data, so a
 second synchronizer on ``axi_rst_n`` resets it with the assertion on the clock
 as well. The persist-ordering controller keeps an asynchronous assertion in its
 own synchronizer, because its neighbours are reset with it.

@@ -178,12 +178,15 @@ module cpt_lookup_checker
   else note_failure("a_reset_quiet");
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    // L1 request handshake, as the front end expects it
+    // L1 request handshake, as the front end expects it. An L1 that is reset
+    // with rst_n can drop its request as soon as rst_n falls, two edges before
+    // the block takes the reset, so a change is only flagged three edges later
+    // and a reset in between cancels it.
     a_req_stable :
     assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
-        l1_req_valid[p] && !l1_req_ready[p] |=> l1_req_valid[p] && $stable(
+        l1_req_valid[p] && !l1_req_ready[p] ##1 !(l1_req_valid[p] && $stable(
         l1_req[p]
-    ))
+    )) |-> ##3 1'b0)
     else note_failure("a_req_stable");
 
     // L1 response handshake

@@ -180,13 +180,13 @@ module cpt_lookup_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // L1 request handshake, as the front end expects it. An L1 that is reset
     // with rst_n can drop its request as soon as rst_n falls, two edges before
-    // the block takes the reset, so a change is only flagged three edges later
-    // and a reset in between cancels it.
+    // the block takes the reset, so a change passes only if that reset comes
+    // within three edges.
     a_req_stable :
     assert property (@(posedge clk) disable iff (!reset_seen || !checking_q || !rst_n)
         l1_req_valid[p] && !l1_req_ready[p] ##1 !(l1_req_valid[p] && $stable(
         l1_req[p]
-    )) |-> ##3 1'b0)
+    )) |-> ##3 !rst_n)
     else note_failure("a_req_stable");
 
     // L1 response handshake

@@ -39,6 +39,16 @@ module cpt_fill_race_checker
     input logic [GIGA_ENTRIES-1:0]                 giga_valid
 );
 
+  // Checks start once rst_n has been low at two edges in a row. The core
+  // reset synchronizer has no reset of its own, so from a random start the
+  // unit's reset can pulse and release before the input reaches it.
+  bit reset_seen_last = 1'b0;
+  bit reset_seen = 1'b0;
+  always @(posedge clk) begin
+    reset_seen_last <= rst_n === 1'b0;
+    if (rst_n === 1'b0 && reset_seen_last) reset_seen <= 1'b1;
+  end
+
   logic up_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,16 +117,16 @@ module cpt_fill_race_checker
   assign old_left = |(row_old_q & row_valid) || |(giga_old_q & giga_valid);
 
   a_done_row_clean :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     fence_done || sd_ring_done |-> !old_left);
 
   a_row_fill_fresh :
-  assert property (@(posedge clk) disable iff (!up_q || !rst_n)
+  assert property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n)
     walker_ptlb_fill_valid && ptlb_walker_fill_ready |-> !write_old);
 
   // A fill queued before the bump and still waiting in the bump cycle
   c_fill_at_bump :
-  cover property (@(posedge clk) disable iff (!up_q || !rst_n) sd_walker_bump && fill_queued);
+  cover property (@(posedge clk) disable iff (!reset_seen || !up_q || !rst_n) sd_walker_bump && fill_queued);
 
 endmodule
 

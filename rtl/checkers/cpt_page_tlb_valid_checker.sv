@@ -9,15 +9,27 @@ module cpt_page_tlb_valid_checker (
     input logic any_stored
 );
 
+  // Checks start once rst_n has been low at two edges in a row. The core
+  // reset synchronizer has no reset of its own, so from a random start the
+  // unit's reset can pulse and release before the input reaches it.
+  bit reset_seen_last = 1'b0;
+  bit reset_seen = 1'b0;
+  always @(posedge clk) begin
+    reset_seen_last <= rst_n === 1'b0;
+    if (rst_n === 1'b0 && reset_seen_last) reset_seen <= 1'b1;
+  end
+
   // CLEAR wins over a change in the same cycle and leaves nothing behind
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_all |=> !any_stored && !write_q);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) clear_all |=> !any_stored && !write_q);
 
   a_write_follows_change :
-  assert property (@(posedge clk) disable iff (!rst_n) write_q |-> $past(write_s2 && !clear_all));
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) write_q |-> $past(
+      write_s2 && !clear_all
+  ));
 
   c_change_meets_clear :
-  cover property (@(posedge clk) disable iff (!rst_n) clear_all && write_s2);
+  cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) clear_all && write_s2);
 
 endmodule
 

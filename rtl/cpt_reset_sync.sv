@@ -12,6 +12,40 @@ module cpt_reset_sync #(
 
   localparam int unsigned STAGES = 2;
 
+`ifdef CPT_ASAP7
+
+  // Library flops
+  // Every ASAP7 flop stores the complement of its D pin, so we place the
+  // cells here and keep their inverted outputs. An inferred register would
+  // leave the flops that drive the clears without a register of the RTL that
+  // stores the same value, which the equivalence check refuses.
+  logic [STAGES-1:0] stage_n;
+  logic [STAGES-1:0] stage_d;
+
+  assign stage_d = {~stage_n[STAGES-2:0], SYNC_ASSERT ? rst_in_n : 1'b1};
+
+  for (genvar i = 0; i < STAGES; i++) begin : g_stage
+    if (SYNC_ASSERT) begin : g_sync_assert
+      DFFHQNx1_ASAP7_75t_R u_flop (
+          .CLK(clk),
+          .D  (stage_d[i]),
+          .QN (stage_n[i])
+      );
+    end else begin : g_async_assert
+      DFFASRHQNx1_ASAP7_75t_R u_flop (
+          .CLK   (clk),
+          .D     (stage_d[i]),
+          .RESETN(rst_in_n),
+          .SETN  (1'b1),
+          .QN    (stage_n[i])
+      );
+    end
+  end
+
+  assign rst_out_n = ~stage_n[STAGES-1];
+
+`else
+
   logic [STAGES-1:0] sync_q;
 
   if (SYNC_ASSERT) begin : g_sync_assert
@@ -31,5 +65,7 @@ module cpt_reset_sync #(
   end
 
   assign rst_out_n = sync_q[STAGES-1];
+
+`endif
 
 endmodule

@@ -488,7 +488,7 @@ The B latency L of a write is the number of cycles from its downstream AW handsh
 
    * - Item
      - Figure
-   * - last W beat handshake in cycle n, write may be issued, downstream idle, a tracker free
+   * - last W beat handshake in cycle n, write may be issued, downstream idle, a tracker free, no older write becomes issuable by n+2 (it goes first, issue rule 4)
      - ``mem_awvalid`` in n+3 at the latest, beats one per cycle after it
    * - downstream B handshake in cycle n that drains an epoch
      - a DURABLE answer waiting on it valid in n+3 (response register free in n+2, no other answer owed that is ready by n+3), the next epoch's first held write at ``mem_awvalid`` in n+4, at the latest

@@ -1,22 +1,29 @@
   // Issue timing and order where the pick meets a hold entry or a move of D
 
-  // First cycle of mem_awvalid for the write at addr, within limit cycles
-  task automatic first_awvalid(input longint unsigned addr, input int limit,
-                               output longint unsigned valid_cycle);
+  // First cycle of mem_awvalid for the write at addr, within limit cycles,
+  // and the first for the write at other_addr before it (0 if none)
+  task automatic first_awvalid(input longint unsigned addr, input longint unsigned other_addr,
+                               input int limit, output longint unsigned valid_cycle,
+                               output longint unsigned other_cycle);
     valid_cycle = 0;
+    other_cycle = 0;
     for (int waited = 0; waited < limit && valid_cycle == 0; waited++) begin
       @(posedge clk);
       if (mem_awvalid && mem_aw.addr == addr) valid_cycle = cycle;
+      else if (mem_awvalid && mem_aw.addr == other_addr && other_cycle == 0) other_cycle = cycle;
     end
   endtask
 
   // A lone single-beat plain write has its last W beat near the cycle of an
   // event on another write: a failing B that enters hold, a watchdog expiry
   // that enters hold, or a B that moves D while a persistent write of a later
-  // epoch waits. Its mem_awvalid must follow the beat by three cycles at most.
+  // epoch waits. Its mem_awvalid must follow the beat by three cycles at most,
+  // unless the older persistent write becomes issuable first and goes ahead of
+  // it (issue rule 4), which the figure's condition leaves out.
   task automatic issue_near_event(input int kind);
     localparam int LATENCY = 40;
     bit met = 0;
+    int older_first = 0;
     setup_windows();
     exact_timing(LATENCY);
     if (kind == 1) reg_write("TIMEOUT", 32'd200);
@@ -26,6 +33,7 @@
       paxi_aw_t plain = line_of(3, 0);
       longint unsigned event_cycle;
       longint unsigned valid_cycle;
+      longint unsigned held_cycle;
       longint unsigned beat_cycle;
       int aws = mem_aw_cycles.size();
       int bs = u_mem.b_cycle.size();
@@ -54,9 +62,11 @@
       while (cycle + 7 - offset < event_cycle) @(negedge clk);
       push_write(plain);
       while (w_queue.size() != 0) @(negedge clk);
-      first_awvalid(plain.addr, 40, valid_cycle);
+      first_awvalid(plain.addr, kind == 2 ? held.addr : plain.addr, 40, valid_cycle, held_cycle);
       beat_cycle = last_l2_w_cycle;
-      if (valid_cycle == 0 || valid_cycle - beat_cycle > 3) begin
+      if (held_cycle != 0) begin
+        older_first++;
+      end else if (valid_cycle == 0 || valid_cycle - beat_cycle > 3) begin
         fail($sformatf("offset %0d: a lone plain write with its last W beat in cycle %0d has mem_awvalid %s, the specification gives n+3 at the latest",
                        offset, beat_cycle,
                        valid_cycle == 0 ? "not within 40 cycles" : $sformatf("in n+%0d", valid_cycle - beat_cycle)));
@@ -79,6 +89,7 @@
       repeat (2) @(negedge clk);
     end
     if (!met) fail("in no round did the plain write's last W beat meet the event");
+    if (older_first > 1) fail($sformatf("the older persistent write went first in %0d rounds, so the figure was checked in too few", older_first));
   endtask
 
   // Every tracker is busy, a persistent write of epoch 1 waits for D and a

@@ -331,7 +331,7 @@ module cpt_persist_order_formal
       h_held : assert (held_ok);
       h_slots : assert (slots_ok);
       h_tracks : assert (tracks_ok);
-      h_pick_ready : assert (!pick_valid || (u_slots.state_q[pick_slot] == 2'd2));
+      h_pick_ready : assert (!u_slots.pick_valid_q || (u_slots.state_q[pick_slot] == 2'd2));
       h_drain_busy : assert (drain_busy_q == (u_epoch.drain_open_q || u_epoch.drain_done_q));
       h_hold_tracks : assert (!(hold && u_epoch.passed_q) || ((track_valid_q & ~track_expired_q) == '0));
       h_passed : assert (!hold || (u_epoch.passed_q ==

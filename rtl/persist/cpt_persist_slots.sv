@@ -5,7 +5,9 @@
 // the slots, and each slot keeps the older slot of its ID that it waits for
 // (writes of one ID issue in order). Every cycle we find the oldest eligible slot
 // from registered state, and it replaces the registered pick when the egress
-// takes the pick or when it is the older one.
+// takes the pick or when it is the older one. After a move of D and at hold
+// entry the pick is withheld from the egress until the search has seen the
+// writes that these events free.
 
 module cpt_persist_slots
   import cpt_persist_pkg::*;
@@ -194,11 +196,13 @@ module cpt_persist_slots
   logic [NUM_SLOTS-1:0] discard_q;
   logic [NUM_SLOTS-1:0] discard_d;
   logic [NUM_SLOTS-1:0] discard_set;
+  logic [NUM_SLOTS-1:0] persist_pending;
 
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
-      discard_set[i] = slot_pending[i] && write_q[i].persistent && !write_q[i].malformed &&
-          epoch_slots_discard[write_q[i].epoch] && !discard_q[i];
+      persist_pending[i] = slot_pending[i] && write_q[i].persistent && !write_q[i].malformed &&
+          !discard_q[i];
+      discard_set[i] = persist_pending[i] && epoch_slots_discard[write_q[i].epoch];
       if (alloc_hit[i]) begin
         discard_d[i] = epoch_slots_hold && ingress_slots_alloc_write.persistent &&
             !ingress_slots_alloc_write.malformed;
@@ -372,8 +376,37 @@ module cpt_persist_slots
     end
   end
 
-  assign slots_egress_pick_valid = pick_valid_q;
-  assign slots_egress_pick_slot  = pick_slot_q;
+  // Withheld pick
+  // A move of D, or the discard marks of a hold entry, can free a write older
+  // than the registered pick on the edge at which the egress can take again.
+  // The search sees that write a cycle later, so the pick is withheld for that
+  // cycle. D moves by one at most, so its low bit flips at every move. A move
+  // only counts while a persistent write waits, so that a stream of empty
+  // epochs cannot stall the takes.
+  logic       drained_low_q;
+  logic       persist_pending_q;
+  logic [1:0] hold_seen_q;
+  logic       drained_moved;
+  logic       pick_withheld;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_low_q     <= 1'b0;
+      persist_pending_q <= 1'b0;
+      hold_seen_q       <= '0;
+    end else begin
+      drained_low_q     <= epoch_slots_drained[0];
+      persist_pending_q <= |persist_pending;
+      hold_seen_q       <= {hold_seen_q[0], epoch_slots_hold};
+    end
+  end
+
+  assign drained_moved = epoch_slots_drained[0] != drained_low_q;
+  assign pick_withheld = (drained_moved && persist_pending_q) ||
+      (epoch_slots_hold && !hold_seen_q[1]);
+
+  assign slots_egress_pick_valid = pick_valid_q && !pick_withheld;
+  assign slots_egress_pick_slot = pick_slot_q;
   assign slots_egress_pick_write = write_q[pick_slot_q];
   assign slots_egress_pick_local = slot_local[pick_slot_q];
 

@@ -24,6 +24,8 @@ module cpt_persist_slots_checker
     input logic   [ NUM_SLOTS-1:0] slots_ingress_free,
 
     input logic                slots_egress_pick_valid,
+    input logic                pick_valid_q,
+    input logic                pick_withheld,
     input logic [  SLOT_W-1:0] slots_egress_pick_slot,
     input logic [PEPOCH_W-1:0] pick_epoch,
     input logic                pick_persistent,
@@ -38,6 +40,7 @@ module cpt_persist_slots_checker
 
     input logic [NUM_SLOTS-1:0] slot_pending,
     input logic [NUM_SLOTS-1:0] slot_ready,
+    input logic [NUM_SLOTS-1:0] discard_set,
     input logic [NUM_SLOTS-1:0] eligible,
     input logic [NUM_SLOTS-1:0] pick_onehot,
     input logic [NUM_SLOTS-1:0] older         [NUM_SLOTS],
@@ -88,19 +91,19 @@ module cpt_persist_slots_checker
 
   a_pick_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slots_egress_pick_valid |-> slot_ready[slots_egress_pick_slot]);
+      pick_valid_q |-> slot_ready[slots_egress_pick_slot]);
 
   // Oldest first at the pick
   // A pick that is not taken stays, or is replaced by a slot that was older
   // than it, and it must be replaced when an eligible slot is older. A taken
-  // pick has no older slot that was eligible in the cycle before as well.
+  // pick has no older eligible slot, and no older ready slot that hold is
+  // about to turn into a local answer.
   logic [NUM_SLOTS-1:0] pick_row;
   logic                 held_q;
   logic [   SLOT_W-1:0] held_slot_q;
   logic                 held_local_q;
   logic [NUM_SLOTS-1:0] held_row_q;
   logic                 held_older_q;
-  logic [NUM_SLOTS-1:0] eligible_q;
 
   assign pick_row = older[slots_egress_pick_slot];
 
@@ -111,20 +114,18 @@ module cpt_persist_slots_checker
       held_local_q <= 1'b0;
       held_row_q   <= '0;
       held_older_q <= 1'b0;
-      eligible_q   <= '0;
     end else begin
-      held_q       <= slots_egress_pick_valid && !egress_slots_issued_valid;
+      held_q       <= pick_valid_q && !egress_slots_issued_valid;
       held_slot_q  <= slots_egress_pick_slot;
       held_local_q <= slots_egress_pick_local;
       held_row_q   <= pick_row;
       held_older_q <= |(eligible & pick_row);
-      eligible_q   <= eligible;
     end
   end
 
   a_pick_kept_or_older :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_q |-> slots_egress_pick_valid &&
+      held_q |-> pick_valid_q &&
       (((slots_egress_pick_slot == held_slot_q) && (slots_egress_pick_local == held_local_q)) ||
       held_row_q[slots_egress_pick_slot]));
 
@@ -134,7 +135,11 @@ module cpt_persist_slots_checker
 
   a_issue_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      egress_slots_issued_valid |-> (eligible & eligible_q & pick_row) == '0);
+      egress_slots_issued_valid |-> (eligible & pick_row) == '0);
+
+  a_issue_before_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egress_slots_issued_valid |-> (discard_set & slot_ready & pick_row) == '0);
 
   a_freed_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,7 +225,11 @@ module cpt_persist_slots_checker
 
   c_pick_replaced :
   cover property (@(posedge clk) disable iff (!rst_n)
-      held_q && slots_egress_pick_valid && (slots_egress_pick_slot != held_slot_q));
+      held_q && pick_valid_q && (slots_egress_pick_slot != held_slot_q));
+
+  c_withheld_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pick_valid_q && pick_withheld ##1 pick_valid_q && (slots_egress_pick_slot != held_slot_q));
 
   c_all_taken :
   cover property (@(posedge clk) disable iff (!rst_n) slots_ingress_free == '0);
@@ -243,6 +252,8 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .ingress_slots_filled_slot (ingress_slots_filled_slot),
     .slots_ingress_free        (slots_ingress_free),
     .slots_egress_pick_valid   (slots_egress_pick_valid),
+    .pick_valid_q              (pick_valid_q),
+    .pick_withheld             (pick_withheld),
     .slots_egress_pick_slot    (slots_egress_pick_slot),
     .pick_epoch                (slots_egress_pick_write.epoch),
     .pick_persistent           (slots_egress_pick_write.persistent),
@@ -255,6 +266,7 @@ bind cpt_persist_slots cpt_persist_slots_checker #(
     .epoch_slots_discard       (epoch_slots_discard),
     .slot_pending              (slot_pending),
     .slot_ready                (slot_ready),
+    .discard_set               (discard_set),
     .eligible                  (eligible),
     .pick_onehot               (pick_onehot),
     .older                     (older),

@@ -866,18 +866,21 @@ built.
      - ``pick_behind_local`` (this case, four rounds, fails on the previous
        design), and the slot checker's ``a_issue_oldest`` in every run.
    * - PS-8
-     - Every tracker is busy and the B that drains epoch D frees the first
-       one in n+1. In n+2 D has moved and a held write O of the next epoch is
-       eligible, but the registered pick is a younger write Y, which the
-       egress takes in that cycle. O is taken in n+4 at the earliest and its
-       ``mem_awvalid`` rises after n+4.
+     - Every tracker is busy and the B that drains epoch D frees one in n+2,
+       the cycle in which D has moved and a held write O of the next epoch
+       is eligible. The registered pick is still a younger write Y, which the
+       egress takes in that cycle. O then waits for the next free tracker and
+       its ``mem_awvalid`` comes long after n+4.
      - order violation, missed target
-     - None. The pick is made from the state of the cycle before, so a write
-       that becomes eligible on the edge of a take can be passed once, as
-       before this change. Withholding the pick when an older slot has just
-       become eligible would put the age search on the egress's take path.
-       The n+4 figure is missed only while no tracker is free before the
-       draining B frees its own.
-     - ``pick_after_drain`` (this case, two rounds), which fails and is in
-       ``dv/known_failures.list``. The slot checker's ``a_issue_oldest``
-       allows exactly this one-cycle case.
+     - The slot table withholds the registered pick from the egress in the
+       first cycle with a new D while a persistent write that is not a
+       discard waits in a slot, and in the first two cycles of hold, whose
+       discard marks free older writes in the same way. In that cycle the
+       search sees O and replaces Y with it, the egress takes O in n+3, and
+       ``mem_awvalid`` rises in n+4. The pick's valid gains a few gates fed
+       from flops and D's low bit, and the age search stays off the take
+       path.
+     - ``pick_after_drain`` (this case, two rounds, fails on the previous
+       design), and in every run the slot checker's ``a_issue_oldest``, which
+       now allows no older eligible slot at a take, and
+       ``a_issue_before_discard``.

@@ -50,7 +50,6 @@ Persist-ordering controller
 - The ASAP7 branch of the data-buffer wrapper is simulated only in the gate-level tests of ``make pnr-persist`` (the ``random`` test, seed 1, and the reset from X), on the synthesized netlist with our own register-file model ``dv/gate/fakeregfile_64x64.sv``. The macro's read output in cycles without a read, and on a read of the word written on the same edge, is not given in its Liberty file. The model gives X for both, and the egress uses read data only in the cycle after a read.
 - The top checker's ``a_buffer_read_written`` allows one repeat read of a beat position, for a W beat stalled by ``mem_wready``. ``a_mem_w_stable`` checks that the repeated data is the same.
 - Mutant M43 (the reset value of the upstream B payload) survives and is waived, because ``l2_b`` is constrained only while ``l2_bvalid`` is high.
-- The test ``pick_after_drain`` fails (design review PS-8). When every tracker is busy and the B that drains epoch D frees the only one, the next epoch's held write becomes eligible on the edge on which the egress can take again, and the younger registered pick goes first. The held write's ``mem_awvalid`` then comes after n+4, against the specification's figure, and it is passed once against the oldest-first rule. Holding back the take when an older slot has just become eligible would put the age search on the egress's take path.
 - A downstream B that arrives before its write's AW handshake (PT-3) is dropped as unexpected. Only the trackers checker's ``a_b_match`` and the top checker's ``a_unexpected_b_flagged`` cover it, because no test sends such a B.
 - The reference model does not see which barrier answer waits in the response register, which holds no queue entry, so it checks ``barrier_ready`` and STATUS.OPEN_BARRIERS against a lower and an upper count of the port entries held, one apart while answers are owed.
 - The reference model still starts hold in the first cycle after a watchdog expiry, where the specification now gives the second (as after a failing B). It accepts either outcome for writes near hold entry, but a barrier handshake in that one cycle would be judged against the wrong E. No run has reached that cycle.

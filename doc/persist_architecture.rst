@@ -166,8 +166,9 @@ Two structures order the slots, both written when a slot is allocated:
   when that slot issues. If it issues in the very cycle of the allocation, the
   new slot does not wait at all.
 
-A slot is eligible when it is ready, its wait bit is clear, it is not
-the registered pick, and it passes the epoch rule:
+A slot is eligible when it is ready, its wait bit is clear or names the slot
+of the registered pick, it is not the registered pick itself, and it passes
+the epoch rule:
 
 .. list-table::
    :header-rows: 1
@@ -186,24 +187,62 @@ The candidate is the eligible slot whose age row has no eligible bit. It is
 computed from flops only (slot state, age order, wait bits, D and the discard
 mask from the epoch unit) and leaves out the slot that the registered pick
 already names, so a pick taken in cycle t is never offered again in t+1,
-although its issued state only shows from t+1. The pick register loads the
-candidate when it is empty, when the egress takes the pick, or when the
-candidate is older than the registered pick, and otherwise keeps it. The last
-test ANDs the candidate with the age row of the registered pick, which is
-selected from flops in parallel with the eligibility, so the take only enters
-at the load enable. The index and the local flag go to the egress with the
-record, which is read from the bank through the registered index.
+although its issued state only shows from t+1. A slot that waits only for the
+registered pick counts as eligible, because its wait ends on the edge that
+takes the pick, which is the only edge that can load it (it is younger than
+the pick, so it never replaces it). The pick register loads the candidate
+when it is empty, when the egress takes the pick, or when the candidate is
+older than the registered pick, and otherwise keeps it. For the last test the
+search's own bit that tells whether an eligible slot is older than slot i is
+read at the registered index, so the take only enters at the load enable.
+The index and the local flag go to the egress with the record, which is read
+from the bank through the registered index.
 
 The replacement matters while the egress cannot take (every tracker busy, the
-AW register or the W job queue full). For example, slot 9 (ID 0) is the pick
-and waits for a tracker. Slot 4 (ID 5) is older, but it waited on an older
-ID 5 write that has just been issued. Slot 4 becomes eligible, is the
-candidate, and replaces slot 9 in the pick, so it goes first when a tracker
-frees. A pick is only replaced by an older slot, so it never moves back and
-forth, and a replaced slot is picked again in its turn. The registered pick
-stays eligible while it waits, because its wait bit is only set at
-allocation, D cannot pass its epoch while it is owed, and a discard turns it
-into a local answer.
+AW register or the W job queue full). For example, slot 9 (ID 0, not
+persistent) is the pick and waits for a tracker. Slot 4 (ID 5, persistent,
+epoch 3) is older and waits for D to reach 3. When D moves to 3, slot 4
+becomes eligible, is the candidate, and replaces slot 9 in the pick, so it
+goes first when a tracker frees. A pick is only replaced by an older slot, so
+it never moves back and forth, and a replaced slot is picked again in its
+turn. The registered pick stays eligible while it waits, because its wait bit
+is only set at allocation, D cannot pass its epoch while it is owed, and a
+discard turns it into a local answer.
+
+The pick is made from the state of the cycle before. When an event frees an
+older write on the very edge at which the egress can take again, the
+registered pick would pass it, and that pass can cost the older write a whole
+tracker's wait. So the pick is withheld from the egress in the cycle after
+such an event, the search sees the freed write in that cycle, and the pick is
+replaced if the write is older. Two events need this:
+
+- D moves, and the waiting persistent writes of the new D become eligible.
+  The pick is withheld in the first cycle with the new D if a persistent
+  write that is not a discard waited in a slot in the cycle before. D moves
+  by one at most, so a move is found by comparing D's low bit with a flop.
+- Hold begins. A waiting persistent write of an epoch after F is marked as a
+  discard in the second cycle of hold and is then a local answer, which is
+  eligible at once. The pick is withheld in the first two cycles of hold.
+
+No other event can free an older write. Slots fill in allocation order, so a
+slot that turns ready is younger than every ready slot. A same-ID successor
+of the pick already counts as eligible. RESUME frees nothing, because every
+waiting persistent write of an epoch that hold discards has been marked by
+then.
+
+Testing the pick's age at the take instead would put the age search on the
+egress's take path. The withheld cycle costs a take only after one of the two
+events, never because writes arrive, so line writes keep one beat per cycle.
+Without the test for a waiting persistent write, a stream of barriers over
+empty epochs, which moves D in every cycle, would stall every take.
+
+For example, all 32 trackers are busy, slot 2 holds a persistent write P of
+epoch 1, and slot 6 holds a younger plain write Y of another ID, which is the
+pick. The B of epoch 0's last write arrives in cycle n. The freed tracker and
+the new D both show in n+2, where the pick is withheld, P is found older than
+Y, and P replaces Y. The egress takes P in n+3 and ``mem_awvalid`` rises in
+n+4. Without the withheld cycle Y would take the tracker in n+2, and P would
+wait for the next free one.
 
 For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
 are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its
@@ -239,8 +278,9 @@ follow as in this table, for a downstream B handshake in cycle n:
        waiting DURABLE entry is released and its epoch's flag goes into the
        sticky bit
    * - n+2
-     - the slot table picks the next epoch's write, and the response register
-       loads the DURABLE answer
+     - the registered pick is withheld from the egress, the slot table picks
+       the next epoch's write, and the response register loads the DURABLE
+       answer
    * - n+3
      - ``barrier_resp_valid``, and the pick is visible to the egress
    * - n+4
@@ -312,15 +352,14 @@ The slot-table checker asserts that a picked persistent write has epoch D and
 an epoch the mask leaves alone, that exactly one eligible slot is the oldest,
 that the pick names a ready slot and is what the egress issues, and that a
 pick not taken is kept or replaced by a slot that was older than it, which it
-must be whenever an eligible slot is older. A taken pick has no older slot
-that was eligible in that cycle and the one before (a slot that becomes
-eligible on the edge of the take can be passed once, which the design review
-records). It keeps its own allocation order
-and ID per slot and checks that every issue is the oldest waiting write of its
-ID, that the age order of every two slots in use follows allocation order,
-that a waiting slot names an older slot of its ID not yet issued, and that a
-write that is not malformed fits the short record (AWLEN below 4, INCR or
-WRAP). The epoch checker counts owed writes from the unit's inputs, apart from
+must be whenever an eligible slot is older. A taken pick has no older
+eligible slot (``a_issue_oldest``) and no older ready slot that hold is about
+to mark as a discard (``a_issue_before_discard``). It keeps its own
+allocation order and ID per slot and checks that every issue is the oldest
+waiting write of its ID, that the age order of every two slots in use
+follows allocation order, that a waiting slot names an older slot of its ID
+not yet issued, and that a write that is not malformed fits the short record
+(AWLEN below 4, INCR or WRAP). The epoch checker counts owed writes from the unit's inputs, apart from
 the unit's own counts, and asserts that every epoch with writes owed lies
 between D and E, that at most ten epochs are live, that D and E move by one
 at most, that every persistent B and expiry is of epoch D, and that barrier

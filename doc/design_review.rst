@@ -878,8 +878,7 @@ built.
        discard marks free older writes in the same way. In that cycle the
        search sees O and replaces Y with it, the egress takes O in n+3, and
        ``mem_awvalid`` rises in n+4. The pick's valid gains a few gates fed
-       from flops and D's low bit, and the age search stays off the take
-       path.
+       from flops and D, and the age search stays off the take path.
      - ``pick_after_drain`` (this case, two rounds, fails on the previous
        design), and in every run the slot checker's ``a_issue_oldest``, which
        now allows no older eligible slot at a take, and

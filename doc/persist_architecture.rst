@@ -218,8 +218,8 @@ replaced if the write is older. Two events need this:
 
 - D moves, and the waiting persistent writes of the new D become eligible.
   The pick is withheld in the first cycle with the new D if a persistent
-  write that is not a discard waited in a slot in the cycle before. D moves
-  by one at most, so a move is found by comparing D's low bit with a flop.
+  write that is not a discard waited in a slot in the cycle before. The
+  slot table finds a move by comparing D with a registered copy.
 - Hold begins. A waiting persistent write of an epoch after F is marked as a
   discard in the second cycle of hold and is then a local answer, which is
   eligible at once. The pick is withheld in the first two cycles of hold.

@@ -380,28 +380,27 @@ module cpt_persist_slots
   // A move of D, or the discard marks of a hold entry, can free a write older
   // than the registered pick on the edge at which the egress can take again.
   // The search sees that write a cycle later, so the pick is withheld for that
-  // cycle. D moves by one at most, so its low bit flips at every move. A move
-  // only counts while a persistent write waits, so that a stream of empty
-  // epochs cannot stall the takes.
-  logic       drained_low_q;
-  logic       persist_pending_q;
-  logic [1:0] hold_seen_q;
-  logic       drained_moved;
-  logic       pick_withheld;
+  // cycle. A move only counts while a persistent write waits, so that a
+  // stream of empty epochs cannot stall the takes.
+  logic [PEPOCH_W-1:0] drained_last_q;
+  logic                persist_pending_q;
+  logic [         1:0] hold_seen_q;
+  logic                drained_moved;
+  logic                pick_withheld;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drained_low_q     <= 1'b0;
+      drained_last_q    <= '0;
       persist_pending_q <= 1'b0;
       hold_seen_q       <= '0;
     end else begin
-      drained_low_q     <= epoch_slots_drained[0];
+      drained_last_q    <= epoch_slots_drained;
       persist_pending_q <= |persist_pending;
       hold_seen_q       <= {hold_seen_q[0], epoch_slots_hold};
     end
   end
 
-  assign drained_moved = epoch_slots_drained[0] != drained_low_q;
+  assign drained_moved = epoch_slots_drained != drained_last_q;
   assign pick_withheld = (drained_moved && persist_pending_q) ||
       (epoch_slots_hold && !hold_seen_q[1]);
 

@@ -5,9 +5,9 @@
 // the slots, and each slot keeps the older slot of its ID that it waits for
 // (writes of one ID issue in order). Every cycle we find the oldest eligible slot
 // from registered state, and it replaces the registered pick when the egress
-// takes the pick or when it is the older one. After a move of D and at hold
-// entry the pick is withheld from the egress until the search has seen the
-// writes that these events free.
+// takes the pick or when it is the older one. When a move of D or a hold
+// entry frees a write older than the pick, the pick is withheld from the
+// egress until the search has seen that write.
 
 module cpt_persist_slots
   import cpt_persist_pkg::*;
@@ -380,29 +380,62 @@ module cpt_persist_slots
   // A move of D, or the discard marks of a hold entry, can free a write older
   // than the registered pick on the edge at which the egress can take again.
   // The search sees that write a cycle later, so the pick is withheld for that
-  // cycle. A move only counts while a persistent write waits, so that a
-  // stream of empty epochs cannot stall the takes.
-  logic [PEPOCH_W-1:0] drained_last_q;
-  logic                persist_pending_q;
-  logic [         1:0] hold_seen_q;
-  logic                drained_moved;
-  logic                pick_withheld;
+  // cycle, but only if such a write is older than the pick. We form that from
+  // the cycle before, from flops, and register it, to keep the search off the
+  // take path.
+  //
+  // A slot with no eligible slot older than it is older than the next pick
+  // whenever the pick is reloaded from the search. A kept pick is older than
+  // every eligible slot, so there the test can only withhold too often, and
+  // only after a cycle in which the egress did not take it.
+  logic [ PEPOCH_W-1:0] drained_next;
+  logic [NUM_SLOTS-1:0] persist_ready;
+  logic [NUM_SLOTS-1:0] next_epoch_older;
+  logic [NUM_SLOTS-1:0] marked_older;
+  logic [ PEPOCH_W-1:0] drained_last_q;
+  logic                 next_epoch_older_q;
+  logic                 marked_older_q;
+  logic                 hold_last_q;
+  logic                 hold_withheld_q;
+  logic                 drained_moved;
+  logic                 hold_entry;
+  logic                 hold_withheld;
+  logic                 pick_withheld;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drained_last_q    <= '0;
-      persist_pending_q <= 1'b0;
-      hold_seen_q       <= '0;
-    end else begin
-      drained_last_q    <= epoch_slots_drained;
-      persist_pending_q <= |persist_pending;
-      hold_seen_q       <= {hold_seen_q[0], epoch_slots_hold};
+  assign drained_next = epoch_slots_drained + 1'b1;
+
+  // Writes that a move of D or a hold entry frees (F equals D at entry)
+  always_comb begin
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      persist_ready[i] = persist_pending[i] && slot_ready[i] && !older_eligible[i];
+      next_epoch_older[i] = persist_ready[i] && (write_q[i].epoch == drained_next);
+      marked_older[i] = persist_ready[i] && (write_q[i].epoch != epoch_slots_drained);
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_last_q     <= '0;
+      next_epoch_older_q <= 1'b0;
+      marked_older_q     <= 1'b0;
+      hold_last_q        <= 1'b0;
+      hold_withheld_q    <= 1'b0;
+    end else begin
+      drained_last_q     <= epoch_slots_drained;
+      next_epoch_older_q <= |next_epoch_older;
+      marked_older_q     <= |marked_older;
+      hold_last_q        <= epoch_slots_hold;
+      hold_withheld_q    <= hold_withheld;
+    end
+  end
+
+  // The discard marks are set on the edge that ends the first cycle of hold,
+  // so the search sees them in the second. That cycle is withheld too, even
+  // when RESUME has already ended hold.
   assign drained_moved = epoch_slots_drained != drained_last_q;
-  assign pick_withheld = (drained_moved && persist_pending_q) ||
-      (epoch_slots_hold && !hold_seen_q[1]);
+  assign hold_entry = epoch_slots_hold && !hold_last_q;
+  assign hold_withheld = hold_entry && marked_older_q;
+  assign pick_withheld = (drained_moved && next_epoch_older_q) || hold_withheld || hold_withheld_q;
 
   assign slots_egress_pick_valid = pick_valid_q && !pick_withheld;
   assign slots_egress_pick_slot = pick_slot_q;

@@ -141,6 +141,13 @@ module cpt_persist_slots_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_slots_issued_valid |-> (discard_set & slot_ready & pick_row) == '0);
 
+  // A pick that the search loaded in the cycle before is withheld only for an
+  // older write that is eligible or being marked.
+  a_withheld_for_older :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid_q && pick_withheld && !held_q |->
+      ((eligible | (discard_set & slot_ready)) & pick_row) != '0);
+
   a_freed_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
       egress_slots_freed_valid |-> !slots_ingress_free[egress_slots_freed_slot] &&

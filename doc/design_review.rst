@@ -873,13 +873,17 @@ built.
        its ``mem_awvalid`` comes long after n+4.
      - order violation, missed target
      - The slot table withholds the registered pick from the egress in the
-       first cycle with a new D while a persistent write that is not a
-       discard waits in a slot, and in the first two cycles of hold, whose
-       discard marks free older writes in the same way. In that cycle the
-       search sees O and replaces Y with it, the egress takes O in n+3, and
-       ``mem_awvalid`` rises in n+4. The pick's valid gains a few gates fed
-       from flops and D, and the age search stays off the take path.
+       first cycle with a new D, and in the first two cycles of hold, whose
+       discard marks free older writes in the same way, but only when a
+       write that the event frees is older than the pick. That bit is formed
+       in the cycle before the event from flops and registered, so the age
+       search stays off the take path. In n+1 O has no eligible slot older
+       than it, in n+2 the pick is withheld and the search replaces Y with
+       O, the egress takes O in n+3, and ``mem_awvalid`` rises in n+4. A lone
+       write is never withheld, and the second cycle of hold is withheld
+       even when RESUME ends hold after one cycle.
      - ``pick_after_drain`` (this case, two rounds, fails on the previous
        design), and in every run the slot checker's ``a_issue_oldest``, which
-       now allows no older eligible slot at a take, and
-       ``a_issue_before_discard``.
+       now allows no older eligible slot at a take,
+       ``a_issue_before_discard``, and ``a_withheld_for_older``, which allows
+       a pick loaded from the search to be withheld only for an older slot.

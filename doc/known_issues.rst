@@ -37,7 +37,7 @@ Weaknesses found by review and tests
 Persist-ordering controller
 ---------------------------
 
-- The cell budget is met with little margin. ``make synth-persist`` gives 11,979 standard cells without the three register-file macros against 12,000, with a worst setup slack of +59.3 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
+- The cell budget is met with little margin. ``make synth-persist`` gives 11,972 standard cells without the three register-file macros against 12,000, with a worst setup slack of +47.2 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
 - The kept run (``make synth-persist PERSIST_KEEP=1``) misses the clock by up to 15.4 ps from the slot table's registered pick into the trackers' first bits, which the flat run meets with +59.3 ps. Keeping the units apart gives up optimization across them, and the figure moves between runs. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 129.8 ps of setup slack at WC (README).
 - An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
 - The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The trackers report epoch D as the epoch of every write that owes its B, so the epoch checker's ``a_out_at_drained`` holds by construction. The real check is the egress checker's ``a_issue_at_drained`` (every persistent write is taken in epoch D) with the epoch checker's own count of owed writes, in simulation only.
@@ -54,5 +54,6 @@ Persist-ordering controller
 - The reference model does not see which barrier answer waits in the response register, which holds no queue entry, so it checks ``barrier_ready`` and STATUS.OPEN_BARRIERS against a lower and an upper count of the port entries held, one apart while answers are owed.
 - The reference model still starts hold in the first cycle after a watchdog expiry, where the specification now gives the second (as after a failing B). It accepts either outcome for writes near hold entry, but a barrier handshake in that one cycle would be judged against the wrong E. No run has reached that cycle.
 - The reference model takes either value of an IRQ_STATUS bit or an ERROR_LOG entry when a W1C clear comes up to four cycles after the event, because the specification gives no latency from an event to its bit or entry.
+- A plain write can miss the figure "mem_awvalid in n+3 at the latest" after its last W beat in n when an older persistent write becomes eligible in the cycle in which the plain write would be taken, by a move of D or by the discard marks of a hold entry. Issue rule 4 then sends the older write first, and the AW register takes one write every other cycle, so the plain write's ``mem_awvalid`` comes in n+5 or later (n+6 in the last round of ``issue_at_drain``, where the second move of D frees the older write). The specification does not say which of the two rules wins, and the design keeps rule 4.
 - The issue-order check of rule 4 (oldest eligible write first) is on only in ``b_order_all_ids`` and ``issue_order_full_trackers``, where the downstream never stalls, and it allows a write eight cycles of eligibility before it flags a younger issue.
 - No test sends an unexpected B in the same cycle as a failing B, because the downstream port carries one B per cycle, and the memory model never sends one for an ID that has a forwarded write still in the block, apart from the directed case of a write held by its epoch.

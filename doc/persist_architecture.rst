@@ -212,37 +212,58 @@ discard turns it into a local answer.
 The pick is made from the state of the cycle before. When an event frees an
 older write on the very edge at which the egress can take again, the
 registered pick would pass it, and that pass can cost the older write a whole
-tracker's wait. So the pick is withheld from the egress in the cycle after
-such an event, the search sees the freed write in that cycle, and the pick is
-replaced if the write is older. Two events need this:
+tracker's wait. Two events can free a write that is older than the pick:
 
 - D moves, and the waiting persistent writes of the new D become eligible.
-  The pick is withheld in the first cycle with the new D if a persistent
-  write that is not a discard waited in a slot in the cycle before. The
-  slot table finds a move by comparing D with a registered copy.
-- Hold begins. A waiting persistent write of an epoch after F is marked as a
-  discard in the second cycle of hold and is then a local answer, which is
-  eligible at once. The pick is withheld in the first two cycles of hold.
+- Hold begins. The epoch unit sets the discard mask in the first cycle of
+  hold, a waiting persistent write of an epoch after F is marked on the edge
+  that ends it, and it is a local answer, eligible at once, from the
+  second cycle.
 
-No other event can free an older write. Slots fill in allocation order, so a
-slot that turns ready is younger than every ready slot. A same-ID successor
-of the pick already counts as eligible. RESUME frees nothing, because every
-waiting persistent write of an epoch that hold discards has been marked by
-then.
+No other event can. Slots fill in allocation order, so a slot that turns
+ready is younger than every ready slot, and a same-ID successor of the pick
+already counts as eligible.
 
-Testing the pick's age at the take instead would put the age search on the
-egress's take path. The withheld cycle costs a take only after one of the two
-events, never because writes arrive, so line writes keep one beat per cycle.
-Without the test for a waiting persistent write, a stream of barriers over
-empty epochs, which moves D in every cycle, would stall every take.
+In such a case the pick is withheld from the egress, and the search of that
+cycle replaces it with the freed write. The test cannot be made in the cycle
+of the event, because it would put the age search on the take path. So in
+every cycle we form two bits from flops and register them:
+
+- A ready persistent write of epoch D + 1 that is not a discard is older than
+  the next pick. It is used in the first cycle with a new D, which the slot
+  table finds by comparing D with a registered copy (D moves by one at most).
+- A ready persistent write of an epoch other than D that is not a discard is
+  older than the next pick. At hold entry F equals D, so these are the
+  writes that hold marks. The bit is used in the first cycle of hold, and
+  the pick is then also withheld in the second cycle, which the marked
+  writes need, whatever RESUME does in between.
+
+"Older than the next pick" is read from the search, as a slot that has no
+eligible slot older than it. When the pick is reloaded from the search this
+is exact, because the new pick is the oldest eligible slot. A pick that is
+kept is older than every eligible slot, so there the bit can be set for a
+write that is younger than the pick, and the pick is then withheld for
+nothing. That only happens after a cycle in which the egress did not take
+the pick. A lone write therefore keeps its figures. For example, a plain
+write whose last W beat meets a failing B, a watchdog expiry or a move of D
+is not withheld when no slot holds an older persistent write, and has
+``mem_awvalid`` three cycles after its beat. A withheld cycle only follows
+one of the two events, never the arrival of writes, so line writes keep one
+beat per cycle.
 
 For example, all 32 trackers are busy, slot 2 holds a persistent write P of
 epoch 1, and slot 6 holds a younger plain write Y of another ID, which is the
-pick. The B of epoch 0's last write arrives in cycle n. The freed tracker and
-the new D both show in n+2, where the pick is withheld, P is found older than
-Y, and P replaces Y. The egress takes P in n+3 and ``mem_awvalid`` rises in
-n+4. Without the withheld cycle Y would take the tracker in n+2, and P would
-wait for the next free one.
+pick. The B of epoch 0's last write arrives in cycle n. In n+1 P has no
+eligible slot older than it, so the bit is set. The freed tracker and the new
+D both show in n+2, where the pick is withheld, P is found older than Y, and
+P replaces Y. The egress takes P in n+3 and ``mem_awvalid`` rises in n+4.
+Without the withheld cycle Y would take the tracker in n+2, and P would wait
+for the next free one.
+
+Note that a plain write W whose take meets such an event does lose its
+figure when the freed write is older. In n+2 W is withheld, the older write
+goes first (issue rule 4), and W follows two cycles later, because the AW
+register takes one write every other cycle.
 
 For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
 are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its
@@ -278,9 +299,9 @@ follow as in this table, for a downstream B handshake in cycle n:
        waiting DURABLE entry is released and its epoch's flag goes into the
        sticky bit
    * - n+2
-     - the registered pick is withheld from the egress, the slot table picks
-       the next epoch's write, and the response register loads the DURABLE
-       answer
+     - the slot table picks the next epoch's write, the registered pick is
+       withheld from the egress if that write is older than it, and the
+       response register loads the DURABLE answer
    * - n+3
      - ``barrier_resp_valid``, and the pick is visible to the egress
    * - n+4
@@ -354,7 +375,9 @@ that the pick names a ready slot and is what the egress issues, and that a
 pick not taken is kept or replaced by a slot that was older than it, which it
 must be whenever an eligible slot is older. A taken pick has no older
 eligible slot (``a_issue_oldest``) and no older ready slot that hold is about
-to mark as a discard (``a_issue_before_discard``). It keeps its own
+to mark as a discard (``a_issue_before_discard``). A pick that the search
+loaded in the cycle before is withheld only while an older slot is eligible
+or being marked (``a_withheld_for_older``). It keeps its own
 allocation order and ID per slot and checks that every issue is the oldest
 waiting write of its ID, that the age order of every two slots in use
 follows allocation order, that a waiting slot names an older slot of its ID

@@ -560,20 +560,23 @@ ready at the end of n. Eligibility and the oldest pick read the registered
 slot table and D in n+1 and load the pick register, which loads the AW output
 register in n+2, so AWVALID is high in n+3. The pick register moves on when
 the AW register is empty or hands shake, and the handshake waits for a free
-tracker. These are the only stalls. While the pick waits, an older slot that
-becomes eligible takes its place, and the old pick is ready again. A downstream
-B is matched to the oldest outstanding tracker of its ID in its handshake
-cycle, and the B stage in the next cycle lowers the count and moves D on the
-same edge when it empties a closed epoch D. An AW into the epoch that the B
+tracker. The pick is also withheld in the first cycle with a new D when, in
+the cycle before, a ready persistent write of the next epoch had no eligible
+slot older than it. Like the slot table, the model keeps that bit and the move
+of D in registers. These three are the only stalls. While the pick waits, an
+older slot that becomes eligible takes its place, and the old pick is ready
+again. A downstream B is matched to the oldest outstanding tracker of its ID
+in its handshake cycle, and the B stage in the next cycle lowers the count and
+moves D on the same edge when it empties a closed epoch D. An AW into the epoch that the B
 stage lowers applies both changes. The queue head compares its epoch with the
 registered D and loads the answer register.
 
-It has 40,627 states and takes 23 s in ``make -C model run-persist_pipeline
+It has 41,282 states and takes 18 s in ``make -C model run-persist_pipeline
 THREADS=2``. Each cycle tries 192 input combinations, which is where the time
-goes. With three writes no slot older than a waiting pick ever becomes
-eligible, so the replacement is only reached with four writes (WRITE_LIMIT
-set to 4 by hand, two threads), which gave 288,215 states, no error, in
-203 s.
+goes. Three writes already reach a withheld pick that an older write of the
+new D replaces. With four writes (WRITE_LIMIT set to 4 by hand, two threads)
+the model gave 295,317 states, no error, in 176 s, on a machine with a load
+average of 6 to 8.
 
 What the pipeline model checks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -581,6 +584,8 @@ What the pipeline model checks
 * Persist order at the downstream handshake, per-ID order of upstream B's, the
   counts against the writes owed, and D never past E with every owed epoch
   between D and E.
+* Issue rule 4 where the pick enters the AW register. No slot older than the
+  pick may be eligible in that cycle.
 * The Timing figures of the interface specification, as invariants on ghost
   timers. A write that is alone when its last W beat arrives in n, and
   eligible, has AWVALID in n+3. After a B in n that leaves the closed epoch D
@@ -602,11 +607,29 @@ only while D differs from E (``B_MOVE_NEEDS_CLOSED``), and the count-zero rule
 moves it a cycle later when a barrier closes E in the B's cycle. Test case
 ``model_persist_b_stage_current_epoch``.
 
+**A younger pick passed a write that a move of D made eligible.** A
+persistent write of epoch 1 waits in the oldest slot, and a younger plain
+write becomes the registered pick. The B that empties epoch 0 moves D to 1,
+and in the first cycle with the new D the pick enters the AW register,
+although the older write may now be issued. The pick is now withheld in that
+cycle (``PICK_WITHHELD``), the search replaces it with the older write, and
+rule 4 holds. Test case ``pick_after_drain``, which meets the same pass with every
+tracker busy.
+
+**Withholding after every move of D delayed a lone write.** With the pick
+withheld in the first cycle with a new D whenever a persistent write waits, a
+plain write whose last W beat is in the cycle of the B that drains epoch 0
+is withheld in n+2 for a younger persistent write of epoch 1 that is still
+filling, and misses AWVALID in n+3. The pick is now withheld only for a ready
+write of the next epoch with no eligible slot older than it
+(``WITHHELD_FOR_OLDER``). No test of the project replays this case yet.
+
 What the pipeline model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * Errors, hold, the watchdog, local answers and malformed bursts, which the
-  message model covers without timing.
+  message model covers without timing. The pick withheld at hold entry is
+  therefore not modelled.
 * ORDER barriers and the drain, which close epochs as a DURABLE barrier does.
 * Bursts of more than one beat, the data buffer, and backpressure on the
   upstream B and the barrier response.

@@ -11,6 +11,8 @@ const
 
   -- Rules changed after a counterexample. false replays it.
   B_MOVE_NEEDS_CLOSED: true;   -- false: the B stage moves D on count 1 even when D = E
+  PICK_WITHHELD: true;         -- false: the pick is never withheld after a move of D
+  WITHHELD_FOR_OLDER: true;    -- false: withheld after every move of D while a persistent write waits
 
 type
   id_t: scalarset(ID_COUNT);
@@ -69,6 +71,8 @@ var
   current: epoch_t;
   drained: epoch_t;
   owed: array [epoch_t] of owed_t;
+  drained_moved: boolean;    -- D moved on the last edge
+  next_older: boolean;       -- a ready write of D + 1 had no eligible slot older than it
 
   writes_left: 0..WRITE_LIMIT;
   barriers_left: 0..BARRIER_LIMIT;
@@ -212,6 +216,8 @@ begin
   for e: epoch_t do
     owed[e] := 0;
   end;
+  drained_moved := false;
+  next_older := false;
   writes_left := WRITE_LIMIT;
   barriers_left := BARRIER_LIMIT;
   for i: id_t do
@@ -268,6 +274,9 @@ var
   b_write: tracker_t;
   b_lowers: boolean;
   b_moves_d: boolean;
+  withheld: boolean;
+  next_older_d: boolean;
+  older_eligible: boolean;
 begin
   -- registered state of this cycle
   o_slots := slots;
@@ -281,10 +290,28 @@ begin
   picked := pick();
   filling := find_state(FILLING);
 
+  -- withheld pick, from bits registered in the cycle before
+  withheld := PICK_WITHHELD & drained_moved & next_older;
+  if WITHHELD_FOR_OLDER then
+    next_older_d := exists i: slot_index_t do
+        i < slot_count & slots[i].state = READY & slots[i].persistent
+        & slots[i].epoch = next_epoch(drained)
+        & !exists j: slot_index_t do j < i & eligible(j) end
+      end;
+  else
+    next_older_d := exists i: slot_index_t do
+        i < slot_count & (slots[i].state = READY | slots[i].state = FILLING) & slots[i].persistent
+      end;
+  end;
+  older_eligible := exists j: slot_index_t do j < in_pick & j < slot_count & eligible(j) end;
+
   -- downstream AW and its single W beat, one tracker each
   handshake := in_aw < SLOT_COUNT & mem_awready & tracker_count < TRACKER_COUNT;
   aw_moves := in_aw = SLOT_COUNT | handshake;
-  pick_moves := in_pick < SLOT_COUNT & aw_moves;
+  pick_moves := in_pick < SLOT_COUNT & aw_moves & !withheld;
+  if pick_moves then
+    assert !older_eligible "pick taken while an older write may be issued";
+  end;
   if handshake then
     alias s: o_slots[in_aw]; k: trackers[tracker_count] do
       if s.persistent then
@@ -365,6 +392,8 @@ begin
   if b_moves_d | (o_drained != o_current & o_owed[o_drained] = 0) then
     drained := next_epoch(o_drained);
   end;
+  drained_moved := drained != o_drained;
+  next_older := next_older_d;
 
   -- barrier queue: the head answers once D is past its epoch
   response_valid := false;

@@ -229,14 +229,15 @@ cycle replaces it with the freed write. The test cannot be made in the cycle
 of the event, because it would put the age search on the take path. So in
 every cycle we form two bits from flops and register them:
 
-- A ready persistent write of epoch D + 1 that is not a discard is older than
-  the next pick. It is used in the first cycle with a new D, which the slot
-  table finds by comparing D with a registered copy (D moves by one at most).
-- A ready persistent write of an epoch other than D that is not a discard is
-  older than the next pick. At hold entry F equals D, so these are the
-  writes that hold marks. The bit is used in the first cycle of hold, and
-  the pick is then also withheld in the second cycle, which the marked
-  writes need, whatever RESUME does in between.
+- The first bit is set when a ready persistent write of epoch D + 1, not a
+  discard, is older than the next pick. It is used in the first cycle with a
+  new D, which the slot table finds by comparing D with a registered copy
+  (D moves by one at most).
+- The second bit is set when a ready persistent write of an epoch other than
+  D, not a discard, is older than the next pick. At hold entry F equals D,
+  so these are the writes that hold marks. The bit is used in the first
+  cycle of hold, and the pick is then also withheld in the second cycle,
+  which the marked writes need, whatever RESUME does in between.
 
 "Older than the next pick" is read from the search, as a slot that has no
 eligible slot older than it. When the pick is reloaded from the search this
@@ -260,10 +261,11 @@ P replaces Y. The egress takes P in n+3 and ``mem_awvalid`` rises in n+4.
 Without the withheld cycle Y would take the tracker in n+2, and P would wait
 for the next free one.
 
-Note that a plain write W whose take meets such an event does lose its
-figure when the freed write is older. In n+2 W is withheld, the older write
-goes first (issue rule 4), and W follows two cycles later, because the AW
-register takes one write every other cycle.
+Note that a plain write W does lose its n+3 figure when such an event frees
+an older write in the cycle in which W would be taken. W is withheld in that
+cycle, the older write goes first (issue rule 4), and W follows two cycles
+later, because the AW register takes one write every other cycle. The known
+issues list this case.
 
 For example, slots 3 (ID 2, persistent, epoch 5) and 7 (ID 2, not persistent)
 are ready, with slot 3 older and D at 4. Slot 7 waits on slot 3 through its

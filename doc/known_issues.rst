@@ -34,9 +34,6 @@ Weaknesses found by review and tests
 - The walk-cache unit testbench's model follows the G-stage layout only. The stage-1 layout is checked by its bound checker and the hit-level counts.
 - The context table now allocates a missing current context one cycle after a snapshot's recompute, from registered masks, to keep the recompute off the 1 GiB array's path. A request accepted in the recompute cycle cannot hit an entry of its own context, and no fill can be written in that cycle, which ``a_recompute_no_fill`` asserts in every test. The lookup unit testbench no longer drives a fill in that cycle, because the top level cannot. This change, and the range TLB's four copies of the stage-1 key page with its select tree (compare and select still in stage 1, as DR-4 requires), were not given design reviews of their own, and the review finding FE-2 still lists an allocation in the recompute cycle among the cases it checked, which can no longer happen.
 
-- The test ``reset_between_edges`` fails. A core reset that falls between clock edges clears the core-reset flops at once, so ``axi_rready``, ``ring_in_ready`` and ``ring_out_valid`` change mid-cycle, where the L2, the neighbours and the link-reset state sample them only at the next edge. The same immediate reset makes ``reset_mid_traffic``, ``first_cycle_after_reset``, ``shootdown_reset`` and the ring test ``ring_reset`` fail, because the testbench expects the block to run for two cycles after ``rst_n`` falls.
-- The test ``slow_l1`` fails. The shootdown checker's ``a_cycle_bound`` bounds every open command to 300 cycles, also while an L1 legally holds a response or acknowledges the L1 invalidate later than 16 cycles, which the per-node figure does not cover.
-
 Persist-ordering controller
 ---------------------------
 

@@ -24,7 +24,9 @@ The ring fairness rules were reviewed the same way before their RTL, and that
 review found RF-1 to RF-3.
 The walk caches' per-level storage (entries set aside per level, tags as wide
 as each level's prefix) and the registered walk-cache fill were reviewed the
-same way before their RTL and found WC-1 to WC-5.
+same way before their RTL and found WC-1 to WC-5. The core reset taken at
+clock edges was reviewed the same way and found RC-1 to RC-5 (its own section
+below).
 
 The Murphi
 models run under ``make model``, outside CI.
@@ -562,6 +564,72 @@ models run under ``make model``, outside CI.
      - Walk cache testbench (resets in mid-traffic), top-level
        ``first_cycle_after_reset`` and ``random_init``.
 
+Core reset at clock edges
+-------------------------
+
+The change that takes the TLB's core reset through its synchronizer on both
+edges, so that no register that survives it and no handshake seen by a running
+neighbour changes between clock edges, was reviewed in the same way, from its
+plan and the interface text, and found RC-1 to RC-5. The first plan also
+clocked the link reset's assertion. RC-1 and RC-2 showed that this lets the
+L2, reset on the same input, take or drop reads that the owed record does not
+see, so the link reset acts at once again on the AXI master, and only the
+purge-marker count, which reaches the ring's flit data, takes it on an edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RC-1
+     - ``rst_n``, ``axi_rst_n`` and the L2's reset fall just before edge a
+       with an AR of ID 2 waiting, and rise two edges later. With the link
+       reset taken on the clock, ``axi_arvalid`` stays high while the L2 is
+       in reset, and an L2 that leaves reset at edge a+2 can take the AR,
+       whose owed bit the late link reset then clears. ID 2 is reused while
+       the L2 still owes its beat, and a walk takes that beat as its PTE.
+     - data corruption
+     - ``axi_rst_n`` acts at once on the owed record, the AR register and
+       the link-up flag, with the L2's own reset, and is released through
+       its synchronizer. Only the marker count takes it on an edge.
+     - ``reset_between_edges`` (its monitor requires ``axi_arvalid`` and
+       ``axi_rready`` low as soon as ``axi_rst_n`` falls).
+   * - RC-2
+     - Both resets pulse low for less than a cycle while walks wait for read
+       data. The block misses the pulse, the L2 drops the reads, and the
+       owed bits stay set, so after four such pulses every miss hangs.
+     - hang
+     - The interface requires each input low at two consecutive rising
+       edges, with the reason. The link state clears on any pulse.
+     - ``reset_mid_traffic`` and ``shootdown_reset`` (resets of three to
+       eight edges).
+   * - RC-3
+     - Power-up with ``rst_n`` low from time 0 and ``axi_rst_n`` asserted
+       later. The AXI outputs stay unknown until the link reset is asserted,
+       although the text named only ``rst_n``.
+     - minor (text)
+     - The power-up rule names both inputs.
+     - ``random_init`` (random start state).
+   * - RC-4
+     - A pulse of ``axi_rst_n`` of less than two edges inside a longer core
+       reset clears the link state but can be missed by the marker count's
+       clocked synchronizer, which then does not restart.
+     - minor (text)
+     - Both inputs have the same minimum width.
+     - No test, because the testbench never drives a pulse below the
+       minimum.
+   * - RC-5
+     - The architecture text said that the core reset clears the state that
+       reads the link flops at most two edges after ``axi_rst_n``. In the
+       synchronizer's setup window it is three.
+     - minor (text)
+     - The text says three.
+     - No test (text).
+
 Persist-ordering controller
 ---------------------------
 
@@ -887,3 +955,88 @@ built.
        now allows no older eligible slot at a take,
        ``a_issue_before_discard``, and ``a_withheld_for_older``, which allows
        a pick loaded from the search to be withheld only for an older slot.
+
+Barrier answer order and withheld pick
+--------------------------------------
+
+Two later changes were reviewed in the same way from their plans, the
+interface and the architecture, by a reviewer with no part in them. The first
+sends barrier answers in the order in which they became ready, with an age
+matrix over the eight port entries, and gives a barrier accepted in hold a
+free port entry instead of the one-answer register. It found AO-1 and AO-2,
+both in the text. The second withholds the slot table's registered pick for
+an older write that a move of D or a hold entry frees (PS-8 above), and found
+PD-1 to PD-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AO-1
+     - Eight ORDER barriers in hold with ``barrier_resp_ready`` low, then
+       RESUME and six more barriers. The plan keeps ``barrier_ready`` low
+       while hold answers hold port entries, but the interface still said
+       that a barrier in hold takes no entry and gave ``barrier_ready`` only
+       for eight open barriers.
+     - minor (text)
+     - The interface gives ``barrier_ready`` exactly, in and out of hold,
+       the entries that hold answers take (not counted in OPEN_BARRIERS,
+       kept after RESUME) and the ready cycle of every answer.
+     - ``hold_entries_full`` and the model's ``barrier_ready`` check in hold.
+   * - AO-2
+     - A DURABLE answer and an ORDER answer both ready in n+1, the
+       DURABLE one first. The ORDER figure "answer valid in n+1" had no
+       condition on other owed answers.
+     - minor (text)
+     - The ORDER and DURABLE figures name their conditions.
+     - ``answer_order_ready_low`` and the model's order check.
+   * - PD-1
+     - A lone plain write whose last W beat meets a hold entry (a failing B
+       or a watchdog expiry) or a move of D. The first plan withheld the pick
+       on every such event, so the write reached ``mem_awvalid`` in n+4 or
+       n+5 against n+3.
+     - missed target
+     - The pick is withheld only when a write that the event frees is older
+       than it, from a bit formed in the cycle before and registered.
+     - ``issue_at_hold_entry``, ``issue_at_expiry``, ``issue_at_drain``.
+   * - PD-2
+     - Every tracker is busy and RESUME takes effect in the first cycle of
+       hold. The plan's second withheld cycle followed hold, so it was lost,
+       and a younger pick took the freed tracker ahead of an older write that
+       hold had just made a local answer.
+     - order violation
+     - The second withheld cycle follows the first from a register,
+       whatever RESUME does.
+     - ``resume_at_hold_entry`` (RESUME stepped over six cycles).
+   * - PD-3
+     - The pipeline model did not have the new stall, and the models
+       document still called the pick and the tracker handshake its only
+       stalls.
+     - minor (model)
+     - The pipeline model withholds the pick after a move of D and checks
+       rule 4 at the take. Hold is not in that model, and the models
+       document says so.
+     - ``make model`` (``run-persist_pipeline``).
+   * - PD-4
+     - Two local answers are taken in a row at hold entry, so the pick is
+       reloaded with a younger plain write after the decision for the second
+       withheld cycle was made. The discard mark makes an older write a local
+       answer in that cycle, and the younger write is taken.
+     - order violation
+     - The second withheld cycle has a bit of its own, formed from the
+       registered discard mask.
+     - ``hold_two_local_answers``.
+   * - PD-5
+     - A plain write has its last W beat as a second move of D makes an
+       older persistent write issuable, in the cycle in which the plain write
+       would be taken. Rule 4 sends the older write first, and the plain one
+       cannot meet n+3.
+     - minor (text)
+     - The n+3 figure's condition leaves out an older write that becomes
+       issuable by n+2, which goes first.
+     - ``issue_at_drain`` (the figure in every other round).

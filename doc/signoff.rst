@@ -145,7 +145,7 @@ RTL that stores the same value. The library describes every ASAP7 flop with a
 clear, and the flops without one that synthesis picks here, as storing the
 complement of the data input, so a synchronizer written as an ``always_ff``
 block ends as flops that do not store what the RTL register stores. For that
-reason ``cpt_reset_sync`` must instantiate the library's flops when
+reason ``cpt_reset_sync`` instantiates the library's flops when
 ``CPT_ASAP7`` is defined, as ``cpt_clock_gate`` instantiates the library's
 clock gate, so that the RTL holds the same cells as the netlist. The result
 "equal" in the README means this proof, under these conditions.

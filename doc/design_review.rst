@@ -875,9 +875,12 @@ built.
      - The slot table withholds the registered pick from the egress in the
        first cycle with a new D, and in the first two cycles of hold, whose
        discard marks free older writes in the same way, but only when a
-       write that the event frees is older than the pick. That bit is formed
-       in the cycle before the event from flops and registered, so the age
-       search stays off the take path. In n+1 O has no eligible slot older
+       write that the event frees is older than the pick. Each of these
+       cycles has its own bit, formed in the cycle before from flops and
+       registered, so the age search stays off the take path. The bit of
+       the second cycle of hold is formed in the first, against the
+       registered discard mask, because the pick of the second cycle is
+       loaded at the end of the first. In n+1 O has no eligible slot older
        than it, in n+2 the pick is withheld and the search replaces Y with
        O, the egress takes O in n+3, and ``mem_awvalid`` rises in n+4. A lone
        write is never withheld, and the second cycle of hold is withheld

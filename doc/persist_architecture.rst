@@ -227,7 +227,7 @@ already counts as eligible.
 In such a case the pick is withheld from the egress, and the search of that
 cycle replaces it with the freed write. The test cannot be made in the cycle
 of the event, because it would put the age search on the take path. So in
-every cycle we form two bits from flops and register them:
+every cycle we form three bits from flops and register them:
 
 - The first bit is set when a ready persistent write of epoch D + 1, not a
   discard, is older than the next pick. It is used in the first cycle with a
@@ -235,9 +235,24 @@ every cycle we form two bits from flops and register them:
   (D moves by one at most).
 - The second bit is set when a ready persistent write of an epoch other than
   D, not a discard, is older than the next pick. At hold entry F equals D,
-  so these are the writes that hold marks. The bit is used in the first
-  cycle of hold, and the pick is then also withheld in the second cycle,
-  which the marked writes need, whatever RESUME does in between.
+  so these are the writes that hold is about to mark. The bit is used in the
+  first cycle of hold.
+- The third bit is set when a ready persistent write of an epoch in the
+  discard mask, not yet a discard, is older than the next pick. The mask is
+  a register from the first cycle of hold, so this bit is formed in that
+  cycle, while the marks are being set, and used in the cycle after it. It
+  does not look at hold, so RESUME in the first cycle of hold cannot cut it
+  short, and outside that cycle no write is being marked and the bit is low.
+
+The second cycle of hold needs a bit of its own because its pick is loaded at
+the end of the first, after the second bit was formed. For example, the
+malformed writes Z and E1 are taken in the cycle before hold and in its first
+cycle, so the AW register stays empty, and the pick then loads a younger
+plain write Y. A persistent write M of an epoch after F lies between E1 and Y
+in age and is marked on the edge that ends the first cycle. The second bit
+saw E1 eligible ahead of M and stayed low, but the third bit is formed while
+E1 is the pick and left out of the search, so it sees M. Y is withheld in the
+second cycle, M replaces it, and M's local answer is taken first.
 
 "Older than the next pick" is read from the search, as a slot that has no
 eligible slot older than it. When the pick is reloaded from the search this

@@ -392,11 +392,12 @@ module cpt_persist_slots
   logic [NUM_SLOTS-1:0] persist_ready;
   logic [NUM_SLOTS-1:0] next_epoch_older;
   logic [NUM_SLOTS-1:0] marked_older;
+  logic [NUM_SLOTS-1:0] marking_older;
   logic [ PEPOCH_W-1:0] drained_last_q;
   logic                 next_epoch_older_q;
   logic                 marked_older_q;
+  logic                 marking_older_q;
   logic                 hold_last_q;
-  logic                 hold_withheld_q;
   logic                 drained_moved;
   logic                 hold_entry;
   logic                 hold_withheld;
@@ -404,12 +405,17 @@ module cpt_persist_slots
 
   assign drained_next = epoch_slots_drained + 1'b1;
 
-  // Writes that a move of D or a hold entry frees (F equals D at entry)
+  // Writes that a move of D or a hold entry frees
+  // Before hold the mask is not yet known, so the first cycle of hold counts
+  // every epoch other than D (F equals D at entry). The second cycle reads
+  // the mask itself, because the pick it guards is only loaded at the end of
+  // the first.
   always_comb begin
     for (int i = 0; i < NUM_SLOTS; i++) begin
       persist_ready[i] = persist_pending[i] && slot_ready[i] && !older_eligible[i];
       next_epoch_older[i] = persist_ready[i] && (write_q[i].epoch == drained_next);
       marked_older[i] = persist_ready[i] && (write_q[i].epoch != epoch_slots_drained);
+      marking_older[i] = persist_ready[i] && epoch_slots_discard[write_q[i].epoch];
     end
   end
 
@@ -418,24 +424,24 @@ module cpt_persist_slots
       drained_last_q     <= '0;
       next_epoch_older_q <= 1'b0;
       marked_older_q     <= 1'b0;
+      marking_older_q    <= 1'b0;
       hold_last_q        <= 1'b0;
-      hold_withheld_q    <= 1'b0;
     end else begin
       drained_last_q     <= epoch_slots_drained;
       next_epoch_older_q <= |next_epoch_older;
       marked_older_q     <= |marked_older;
+      marking_older_q    <= |marking_older;
       hold_last_q        <= epoch_slots_hold;
-      hold_withheld_q    <= hold_withheld;
     end
   end
 
   // The discard marks are set on the edge that ends the first cycle of hold,
-  // so the search sees them in the second. That cycle is withheld too, even
-  // when RESUME has already ended hold.
+  // so the search sees them in the second. The bit of that cycle does not
+  // look at hold, so RESUME in the first cycle cannot cut it short.
   assign drained_moved = epoch_slots_drained != drained_last_q;
   assign hold_entry = epoch_slots_hold && !hold_last_q;
   assign hold_withheld = hold_entry && marked_older_q;
-  assign pick_withheld = (drained_moved && next_epoch_older_q) || hold_withheld || hold_withheld_q;
+  assign pick_withheld = (drained_moved && next_epoch_older_q) || hold_withheld || marking_older_q;
 
   assign slots_egress_pick_valid = pick_valid_q && !pick_withheld;
   assign slots_egress_pick_slot = pick_slot_q;

@@ -37,8 +37,8 @@ Weaknesses found by review and tests
 Persist-ordering controller
 ---------------------------
 
-- The cell budget is met with little margin. ``make synth-persist`` gives 11,972 standard cells without the three register-file macros against 12,000, with a worst setup slack of +47.2 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
-- The kept run (``make synth-persist PERSIST_KEEP=1``) misses the clock by up to 16.3 ps from the slot table's registered pick into the trackers' first bits, which the flat run meets with +47.2 ps. Keeping the units apart gives up optimization across them, and the figure moves between runs. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 129.8 ps of setup slack at WC (README).
+- The cell budget is met with little margin. ``make synth-persist`` gives 11,911 standard cells without the three register-file macros against 12,000, with a worst setup slack of +40.6 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
+- The kept run (``make synth-persist PERSIST_KEEP=1``, 12,625 cells) misses the clock on one endpoint by 40.2 ps, from the ``mem_b`` port into the trackers' B stage, which the flat run meets. Keeping the units apart gives up optimization across them, and the figure moves by tens of picoseconds with changes in other units. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 129.8 ps of setup slack at WC (README).
 - An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
 - The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The trackers report epoch D as the epoch of every write that owes its B, so the epoch checker's ``a_out_at_drained`` holds by construction. The real check is the egress checker's ``a_issue_at_drained`` (every persistent write is taken in epoch D) with the epoch checker's own count of owed writes, in simulation only.
 - The persist-order proof (``make formal``, job ``persist_order``) runs at four slots, two port entries and 4-bit counts from one reset. It covers persist order and the drained pointer, not per-ID order, data, tags or the register block. Per-ID order rests on the checkers' ``a_issue_id_order`` and ``a_id_wait_older`` in simulation.

@@ -158,6 +158,132 @@
     if (!met) fail("in no round did RESUME take effect in the first cycle of hold");
   endtask
 
+  // Two malformed writes are the next picks while an older plain write (A)
+  // waits in the downstream AW with mem_awready low, and a persistent write
+  // of the next epoch (M) sits between them and a younger plain write (Y).
+  // A's AW handshake is stepped from three cycles before to three after the
+  // failing B of epoch 0, and round 3 puts both in one cycle n. Hold makes M a
+  // local answer, and from then on M is older than Y, so its SLVERR must not
+  // come after Y reaches mem_awvalid (issue rule 4). The two may fall in one
+  // cycle, because the specification gives no latency from a local answer's
+  // issue to its B.
+  task automatic test_hold_two_local_answers();
+    localparam int LATENCY = 60;
+    int met_rounds[$];
+    setup_windows();
+    exact_timing(LATENCY);
+    for (int round = 0; round < 7; round++) begin
+      int offset = round - 3;
+      paxi_aw_t failing = line_of(4, 1);
+      paxi_aw_t owed = line_of(7, 1);
+      paxi_aw_t waiting = line_of(6, 0);
+      paxi_aw_t first_local = line_of(5, 0);
+      paxi_aw_t second_local = line_of(1, 0);
+      paxi_aw_t discarded = line_of(2, 1);
+      paxi_aw_t younger = line_of(3, 0);
+      longint unsigned due;
+      longint unsigned target;
+      longint unsigned b_cycle;
+      longint unsigned waiting_cycle = 0;
+      longint unsigned answer_cycle = 0;
+      longint unsigned valid_cycle = 0;
+      logic [1:0] answer_resp = '0;
+      int aws;
+      int bs;
+
+      // Single beats, so that every beat is in well before the failing B
+      waiting.len = 0;
+      first_local.len = 0;
+      first_local.burst = BURST_FIXED;
+      second_local.len = 0;
+      second_local.burst = BURST_FIXED;
+      discarded.len = 0;
+      younger.len = 0;
+
+      // X1 fails, X2 never answers until released, so epoch 0 stays owed
+      wait_idle();
+      aws = mem_aw_cycles.size();
+      bs = u_mem.b_cycle.size();
+      u_mem.address_resp[failing.addr] = RESP_SLVERR;
+      u_mem.address_lost[owed.addr] = 1;
+      push_write(failing);
+      push_write(owed);
+      while (mem_aw_cycles.size() < aws + 2) @(negedge clk);
+      u_mem.aw_ready_percent = 0;
+      if (mem_aw_order[aws] != failing.addr) fail($sformatf("round %0d: the failing write was not issued first", round));
+      due = mem_aw_cycles[aws] + LATENCY;
+      target = longint'(due) + offset;
+
+      push_barrier(0);
+      while (barrier_queue.size() != 0) @(negedge clk);
+      while (cycle + 20 < due) @(negedge clk);
+      push_write(waiting);
+      push_write(first_local);
+      push_write(second_local);
+      push_write(discarded);
+      push_write(younger);
+
+      // mem_awready rises for A's handshake in the target cycle, drawn by
+      // the memory at the falling edge inside that cycle
+      for (int waited = 0; waited < 100 && (answer_cycle == 0 || valid_cycle == 0); waited++) begin
+        @(posedge clk);
+        if (cycle + 1 == target) u_mem.aw_ready_percent = 100;
+        if (mem_awvalid && mem_awready && mem_aw.addr == waiting.addr) waiting_cycle = cycle;
+        if (l2_bvalid && l2_bready && l2_b.id == discarded.id && answer_cycle == 0) begin
+          answer_cycle = cycle;
+          answer_resp = l2_b.resp;
+        end
+        if (mem_awvalid && mem_aw.addr == younger.addr && valid_cycle == 0) valid_cycle = cycle;
+      end
+      u_mem.aw_ready_percent = 100;
+
+      if (u_mem.b_cycle.size() == bs) begin
+        fail($sformatf("round %0d: the failing write had no downstream B", round));
+        b_cycle = due;
+      end else begin
+        b_cycle = u_mem.b_cycle[bs];
+      end
+      if (waiting_cycle != target) begin
+        fail($sformatf("round %0d: A's AW handshake in cycle %0d, the stimulus needs it in %0d",
+                       round, waiting_cycle, target));
+      end
+      if (waiting_cycle == b_cycle && last_l2_w_cycle < b_cycle) begin
+        met_rounds.push_back(round);
+        $display("round %0d: A's AW handshake and the failing B are both in cycle %0d, every beat in by %0d",
+                 round, b_cycle, last_l2_w_cycle);
+      end
+
+      // Every round: M answered with SLVERR, and Y forwarded
+      if (answer_cycle == 0) begin
+        fail($sformatf("round %0d: no upstream B for the write discarded at hold entry within 100 cycles", round));
+      end else if (answer_resp != RESP_SLVERR) begin
+        fail($sformatf("round %0d: the write discarded at hold entry was answered with BRESP %0d, expected SLVERR",
+                       round, answer_resp));
+      end
+      if (valid_cycle == 0) begin
+        fail($sformatf("round %0d: the younger plain write had no mem_awvalid within 100 cycles", round));
+      end
+
+      // Y at mem_awvalid by the first cycle of hold left its slot before
+      // hold began, so the order is judged only from the second cycle on
+      if (valid_cycle > b_cycle + 2 && answer_cycle > valid_cycle) begin
+        fail($sformatf("round %0d: A's AW handshake in n%s%0d after the failing B in n: the younger plain write has mem_awvalid in n+%0d, before the SLVERR of the older write discarded at hold entry in n+%0d (issue rule 4)",
+                       round, waiting_cycle < b_cycle ? "-" : "+",
+                       waiting_cycle < b_cycle ? b_cycle - waiting_cycle : waiting_cycle - b_cycle,
+                       valid_cycle - b_cycle, answer_cycle - b_cycle));
+      end
+
+      u_mem.release_lost();
+      wait_idle();
+      reg_write("ERROR_LOG", 32'h8000_0000);
+      reg_write("IRQ_STATUS", 32'h1F);
+      resume_if_held();
+      u_mem.address_resp.delete();
+      repeat (2) @(negedge clk);
+    end
+    if (met_rounds.size() == 0) fail("in no round did A's AW handshake meet the failing B with every beat in before it");
+  endtask
+
   task automatic pick_tests(input string name, output bit known);
     known = 1;
     case (name)
@@ -165,6 +291,7 @@
       "issue_at_expiry": issue_near_event(1);
       "issue_at_drain": issue_near_event(2);
       "resume_at_hold_entry": test_resume_at_hold_entry();
+      "hold_two_local_answers": test_hold_two_local_answers();
       default: known = 0;
     endcase
   endtask

@@ -55,6 +55,7 @@ Persist-ordering controller
 - Mutant M43 (the reset value of the upstream B payload) survives and is waived, because ``l2_b`` is constrained only while ``l2_bvalid`` is high.
 - The test ``pick_after_drain`` fails (design review PS-8). When every tracker is busy and the B that drains epoch D frees the only one, the next epoch's held write becomes eligible on the edge on which the egress can take again, and the younger registered pick goes first. The held write's ``mem_awvalid`` then comes after n+4, against the specification's figure, and it is passed once against the oldest-first rule. Holding back the take when an older slot has just become eligible would put the age search on the egress's take path.
 - The test ``resume_at_hold_entry`` fails. With every tracker busy, the tracker freed by a failing B goes to the younger registered pick, ahead of the older persistent write that the hold entry turns into a local answer. The specification does not give the cycle from which a write discarded at hold entry may be issued, and the test takes the first cycle of hold, when the tracker is also free.
+- The test ``hold_two_local_answers`` fails (design review PD-4). When two malformed writes are answered in the cycles after a failing B, a younger plain write reaches ``mem_awvalid`` in hold ahead of the local answer of an older persistent write that the hold entry discarded, against issue rule 4.
 - A downstream B that arrives before its write's AW handshake (PT-3) is dropped as unexpected. Only the trackers checker's ``a_b_match`` and the top checker's ``a_unexpected_b_flagged`` cover it, because no test sends such a B.
 - The reference model does not see which barrier answer waits in the response register, which holds no queue entry, so it checks ``barrier_ready`` and STATUS.OPEN_BARRIERS against a lower and an upper count of the port entries held, one apart while answers are owed.
 - The reference model still starts hold in the first cycle after a watchdog expiry, where the specification now gives the second (as after a failing B). It accepts either outcome for writes near hold entry, but a barrier handshake in that one cycle would be judged against the wrong E. No run has reached that cycle.

@@ -6,8 +6,8 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The clock before layout is met with little margin. ``make synth`` (slow corner, RVT, 37,300 cells) gives +6.4 ps and no failing endpoint, on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree. Each change to the RTL moves that report by tens of picoseconds, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered. The walker's start pick (now +80.5 ps) and the 1 GiB array's path from the context table were fixed first, which left the range TLB at -44.6 ps on 59 endpoints. Four copies of the key page and a select tree took it to +6.4 ps after eight other variants (two and eight copies, split compares, an encoded index) missed by 19 to 55 ps. The routed layout of ``make pnr`` meets the clock at both corners (README).
-- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``, measured before the range TLB's key copies and select tree), though the flat block (37,300) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,715 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,290 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,810 against 2,700 (the stage-1 cache meets its share at 2,619): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,617 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 711 against 700.
+- The clock before layout is missed. ``make synth`` (slow corner, RVT, 37,371 cells) gives -34.4 ps on 55 endpoints, all on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree, whose RTL has not changed since it gave +6.4 ps. That figure came from one draw of synthesis: the RTL that gave it gives -52.4 ps when synthesis keeps the best of four tries, and six other seeds with the reset inputs named gave -15.6 to -98.4 ps, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered (its estimate of the layout meets the clock by 3 ps). The core reset taken through the synchronizer's flops moved the draw. Without the reset inputs named to synthesis the block gave +1.2 ps but 38,336 cells, over the cell target, so they are named and the cell target is kept. Earlier, the walker's start pick and the 1 GiB array's path from the context table were fixed first, which left the range TLB at -44.6 ps on 59 endpoints, and four copies of the key page and a select tree took it to +6.4 ps after eight other variants (two and eight copies, split compares, an encoded index) missed by 19 to 55 ps. The routed layout of ``make pnr`` meets the clock at both corners (README).
+- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``, measured before the range TLB's key copies and select tree), though the flat block (37,371) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,715 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,290 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,810 against 2,700 (the stage-1 cache meets its share at 2,619): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,617 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 711 against 700.
 - The range TLB is the largest unit (9,582 cells kept, before the key copies and select tree). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key page copies, comparators, select tree) has the block's least margin before layout and moves between runs.
 
 Features and checks not done

@@ -54,6 +54,7 @@ Persist-ordering controller
 - The reference model does not see which barrier answer waits in the response register, which holds no queue entry, so it checks ``barrier_ready`` and STATUS.OPEN_BARRIERS against a lower and an upper count of the port entries held, one apart while answers are owed.
 - The reference model still starts hold in the first cycle after a watchdog expiry, where the specification now gives the second (as after a failing B). It accepts either outcome for writes near hold entry, but a barrier handshake in that one cycle would be judged against the wrong E. No run has reached that cycle.
 - The reference model takes either value of an IRQ_STATUS bit or an ERROR_LOG entry when a W1C clear comes up to four cycles after the event, because the specification gives no latency from an event to its bit or entry.
+- ``hold_two_local_answers`` judges the order of a local answer against a forwarded write by the local answer's upstream SLVERR, because the port shows no issue of a local answer. The specification gives no delay from that issue to the SLVERR, so the test allows the two in the same cycle, and on the current design they are, so one more cycle on the local answer's B path would fail the test with the issue order still right.
 - The issue-order check of rule 4 (oldest eligible write first) is on only in ``b_order_all_ids``, ``issue_order_full_trackers``, ``local_answers`` and ``pick_after_drain``, where the downstream never stalls, and it allows a write eight cycles of eligibility before it flags a younger issue. Only one case is judged to the cycle: when every tracker holds a forwarded write and the B of the oldest write of its ID frees one, the write that takes it must be the oldest that may be issued in the cycle it is free. That case is skipped while a local answer or another B is waiting for the upstream port, in hold, and where D reached the candidate's epoch by the count-zero rule less than 40 cycles before.
 - The model checks ``barrier_ready`` in hold from the second cycle of hold on (the fourth after a watchdog expiry, whose cycle the model may place late), against the port entries taken by answers not yet in the response register. The first cycle of hold and the cycle of RESUME are not checked.
 - The reference model judges the order of barrier answers only where the specification fixes the cycle in which an answer becomes ready. That is the case for ORDER answers, answers to barriers accepted in hold, hold-entry answers after a failing B and DURABLE answers whose epoch is emptied by a B of the epoch D. A DURABLE answer whose epoch D passes by the count-zero rule has only a first possible cycle, so it is never judged as the answer that waits. One answered at a hold entered by a watchdog expiry also has a last possible cycle, three cycles after the model's expiry, and is judged as waiting only against answers that become ready after that.

@@ -742,7 +742,7 @@ and the README lists each measured figure with its make target.
      - 38,000
      - Clock gates on the enabled banks, context indices in the flop arrays,
        valid bits in row groups, per-level walk-cache tags. ``make synth``
-       gives 37,300
+       gives 37,371
    * - Range or 4 KiB hit
      - 3 cycles, one per cycle
      - Pipeline above
@@ -773,12 +773,12 @@ which the stock ASAP7 flow marks as don't-use.
 Cells by unit
 ~~~~~~~~~~~~~
 
-The flat ``make synth`` run is the figure of record: 37,300 cells. The table
+The flat ``make synth`` run is the figure of record: 37,371 cells. The table
 splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
 below kept, which gives 38,174 cells in all, because synthesis cannot optimize
 across the kept borders. The kept run was made before the range TLB's key page
 copies and select tree were added, which took the flat figure from 36,995 to
-37,300 cells. The budget column shares out the 38,000 with a margin
+37,300 cells (37,371 now, with the reset inputs named to synthesis). The budget column shares out the 38,000 with a margin
 for those borders. The first column of figures is the same kept run on the
 design before the area work, at the default synthesis effort, and the second
 is the current design at the high effort that ``make synth`` now uses. In that

@@ -624,11 +624,11 @@ slot was taken, and every word is written once per allocation).
 Cells and timing
 ----------------
 
-``make synth-persist`` gives 11,979 cells without the three register-file
-macros on a1e6bf4, within the specification's budget of 12,000, with a worst
-setup slack of +59.3 ps at 575 MHz (ideal clock) and no endpoint that misses
-the clock. The worst path runs from the slot table's registered pick into the
-trackers' first bits. The margin under the budget is small, and the figure
+``make synth-persist`` gives 11,911 cells without the three register-file
+macros, within the specification's budget of 12,000, with a worst setup slack
+of +40.6 ps at 575 MHz (ideal clock) and no endpoint that misses the clock.
+The worst path runs from the slot table's registered pick into the trackers'
+first bits. The margin under the budget is small, and the figure
 moves by about a hundred cells with changes that leave the logic alone (the
 same design with the three registers above still reset gave 11,853).
 

@@ -47,7 +47,7 @@ Persist-ordering controller
 named to the config (``PNR_MACROS``), the units used past 40,000 cells and the
 gate-level testbenches. The config, the hold-repair hook, the sign-off script
 and the report script are shared with the TLB. Synthesis of the current RTL gives
-11,979 cells, so the controller is laid out whole. When its RTL changes, rerunning
+11,911 cells, so the controller is laid out whole. When its RTL changes, rerunning
 ``make pnr-persist`` redoes every step from synthesis on.
 
 The data buffer holds one 144-bit beat (128 data bits and 16 strobes) per
@@ -64,7 +64,7 @@ data, and the ingress writes ``l2_w`` straight into them, so both port budgets i
 macro pin. The macros' clock-to-output of 218 ps and setup of 50 ps leave room
 for that inside the fifth of the period that the SDC gives the logic outside.
 
-Most of the growth from synthesis to layout (11,979 to 17,670 cells on the
+Most of the growth from synthesis to layout (11,911 to 17,574 cells on the
 current RTL) is hold buffering. The buffer counts below were read on an earlier
 run of the flow, at 12,490 cells before layout. The resizer finds about 2,900 endpoints that
 miss hold after the clock tree and adds about 3,100 buffers, the hold-repair

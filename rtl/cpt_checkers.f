@@ -1,3 +1,4 @@
+rtl/checkers/cpt_reset_seen.sv
 rtl/checkers/cpt_bump_ghost.sv
 rtl/checkers/cpt_context_table_checker.sv
 rtl/checkers/cpt_lookup_checker.sv

@@ -37,15 +37,14 @@ module cpt_shootdown_bound_checker
     input logic dtlb_inv_ack
 );
 
-  // Checks start once rst_n has been low at two edges in a row. The core
-  // reset synchronizer has no reset of its own, so from a random start the
-  // unit's reset can pulse and release before the input reaches it.
-  bit reset_seen_last = 1'b0;
-  bit reset_seen = 1'b0;
-  always @(posedge clk) begin
-    reset_seen_last <= rst_n === 1'b0;
-    if (rst_n === 1'b0 && reset_seen_last) reset_seen <= 1'b1;
-  end
+  // Checks start after the first reset
+  logic reset_seen;
+
+  cpt_reset_seen u_reset_seen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   localparam int unsigned SD_CYCLE_BOUND = 300;
   localparam int unsigned L1_ALLOWANCE = 16;

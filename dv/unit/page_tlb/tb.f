@@ -7,6 +7,7 @@ rtl/cpt_giga_array.sv
 rtl/cpt_page_tlb_inv.sv
 rtl/cpt_page_tlb_valid.sv
 rtl/cpt_page_tlb.sv
+rtl/checkers/cpt_reset_seen.sv
 rtl/checkers/cpt_page_tlb_checker.sv
 rtl/checkers/cpt_page_tlb_valid_checker.sv
 dv/unit/page_tlb/tb_page_tlb.sv

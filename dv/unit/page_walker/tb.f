@@ -6,6 +6,7 @@ rtl/cpt_walk_probe.sv
 rtl/cpt_fill_queue.sv
 rtl/cpt_page_walker.sv
 rtl/cpt_axi_read.sv
+rtl/checkers/cpt_reset_seen.sv
 rtl/checkers/cpt_bump_ghost.sv
 rtl/checkers/cpt_walk_cache_checker.sv
 rtl/checkers/cpt_page_walker_checker.sv

@@ -61,10 +61,8 @@ Results
 -------
 
 The figures below were measured by ``make coverage`` in a CI run (``bash .ci/run``)
-on a clean clone of the current design: 12 builds and 132 runs. Every run
-passed but the controller's ``pick_after_drain``, a known failure, which failed
-as listed, so its data is left out. All 38 cover points of the checkers were
-hit.
+on a clean clone of the current design: 12 builds and 143 runs. Every run
+passed, and all 42 cover points of the checkers were hit.
 
 .. list-table::
    :header-rows: 1
@@ -74,11 +72,11 @@ hit.
      - Lines
      - Branches
    * - TLB (``rtl/*.sv``)
-     - 100.0% (596/596)
+     - 100.0% (597/597)
      - 99.5% (662/665)
    * - Controller (``rtl/persist/*.sv``)
-     - 100.0% (195/195)
-     - 100.0% (272/272)
+     - 100.0% (205/205)
+     - 100.0% (282/282)
 
 The three TLB branches not taken are in ``cpt_range_walker.sv``, and 3 TLB
 branch points are excluded (see below). Every line and branch point of the
@@ -152,7 +150,7 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (38/38)
      - 100.0% (44/44)
    * - ``cpt_reset_sync.sv``
-     - 100.0% (1/1)
+     - 100.0% (2/2)
      - 100.0% (2/2)
    * - ``cpt_ring_node.sv``
      - 100.0% (39/39)
@@ -182,8 +180,8 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (9/9)
      - 100.0% (36/36)
    * - ``persist/cpt_persist_epoch.sv``
-     - 100.0% (60/60)
-     - 100.0% (72/72)
+     - 100.0% (67/67)
+     - 100.0% (80/80)
    * - ``persist/cpt_persist_ingress.sv``
      - 100.0% (18/18)
      - 100.0% (14/14)
@@ -194,8 +192,8 @@ controller was reached, with no exclusion. The files of each block:
      - 100.0% (36/36)
      - 100.0% (68/68)
    * - ``persist/cpt_persist_slots.sv``
+     - 100.0% (43/43)
      - 100.0% (40/40)
-     - 100.0% (38/38)
    * - ``persist/cpt_persist_top.sv``
      - no points
      - no points
@@ -247,8 +245,8 @@ statement with its count, marks each one that no run reached, and lists as
 "not built" a statement whose checker no testbench compiles. Cover points that
 are not hit are reported but do not fail the target.
 
-In the run above, all 32 statements were hit, 24 in the TLB's checkers
-and 8 in the controller's:
+In the run above, all 42 statements were hit, 26 in the TLB's checkers
+and 16 in the controller's:
 
 .. list-table::
    :header-rows: 1
@@ -269,17 +267,27 @@ and 8 in the controller's:
        ``c_fill_write_dropped``, ``c_s1_hit``, ``c_g_hit``, ``c_replay``,
        ``c_mark_at_answer``, ``c_join``, ``c_fill_withdrawn``
    * - ``cpt_range_walker_checker``
-     - ``c_fill_vsg``, ``c_fill_withdrawn``, ``c_error_axi``, ``c_error_depth``
+     - ``c_fill_vsg``, ``c_fill_withdrawn``, ``c_error_axi``,
+       ``c_error_depth``
+   * - ``cpt_shootdown_bound_checker``
+     - ``c_response_late``, ``c_invalidate_late``
    * - ``cpt_shootdown_checker``
      - ``c_both_sources``, ``c_drain_wait``, ``c_acks_together``
    * - ``cpt_persist_egress_checker``
      - ``c_trackers_full``, ``c_w_back_to_back``
    * - ``cpt_persist_epoch_checker``
-     - ``c_queue_full``, ``c_hold_barrier``
+     - ``c_answer_waits_behind_older``, ``c_queue_full``, ``c_hold_barrier``
    * - ``cpt_persist_ingress_checker``
      - ``c_aw_ahead_of_w``, ``c_malformed_long``
+   * - ``cpt_persist_regs_checker``
+     - ``c_unexpected_and_failure``
    * - ``cpt_persist_slots_checker``
-     - ``c_local_pick``, ``c_all_taken``
+     - ``c_local_pick``, ``c_pick_replaced``, ``c_withheld_replaced``,
+       ``c_all_taken``
+   * - ``cpt_persist_top_checker``
+     - ``c_unexpected_b``
+   * - ``cpt_persist_trackers_checker``
+     - ``c_trackers_full``, ``c_expiry_with_b``, ``c_unexpected_b``
 
-The checkers of the context table, lookup, range TLB, walk cache, ring node,
-registers, the controller's registers and its top have no cover statements.
+The checkers of the context table, lookup, range TLB, walk cache, ring node
+and registers have no cover statements.

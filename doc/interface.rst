@@ -8,7 +8,7 @@ All ports are synchronous to ``clk``. Widths and types come from ``cpt_pkg``.
 Clock and reset
 ---------------
 
-There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state. Both are asynchronous and active low, and both are released through a two-flop synchronizer on ``clk``. The block also takes the assertion of ``rst_n`` through its synchronizer, so the core enters reset only at a rising edge of ``clk``, wherever in the cycle the input falls, and the clock must run while ``rst_n`` is asserted. ``axi_rst_n`` acts at once on the AXI link state, together with the L2's own reset, so ``axi_arvalid`` and ``axi_rready`` fall as soon as it does.
+There is one clock. ``rst_n`` resets the block and ``axi_rst_n`` resets the AXI link state and the node's count of purge markers. Both are asynchronous and active low, and both are released through a two-flop synchronizer on ``clk``. The block also takes the assertion of ``rst_n`` through its synchronizer, so the core enters reset only at a rising edge of ``clk``, wherever in the cycle the input falls, and the clock must run while ``rst_n`` is asserted. ``axi_rst_n`` acts at once on the AXI link state (the record of owed read data and the address held on AR), together with the L2's own reset, so ``axi_arvalid`` and ``axi_rready`` fall as soon as it does.
 
 ``rst_n`` and ``axi_rst_n`` must each be low at two consecutive rising edges at least whenever they are asserted. The core can miss a shorter pulse of ``rst_n``, and if the L2 is reset with it (``axi_rst_n``), the L2 drops reads that the core's walks then wait for without end. A shorter pulse of ``axi_rst_n`` can leave the count of purge markers running. After power-up both inputs must have been low at two rising edges before they are released. Until ``rst_n`` has been, the outputs are unknown, except ``axi_arvalid`` and ``axi_rready``, which are low as soon as ``axi_rst_n`` is.
 
@@ -29,7 +29,7 @@ The table gives the cycles. Cycle n is the cycle that ends with a rising edge, a
 
 In cycles a and a+1 the block still runs and can complete transfers on any port (on the AXI port only while ``axi_rst_n`` is high), and whatever it accepts then is lost with the reset. An L1 or fence master that is reset with ``rst_n`` may drop a request that is not yet accepted as soon as ``rst_n`` falls. No port accepts a transfer while the logic behind it is in reset. An input that changes within the synchronizer's setup window of one of these edges can be taken one edge later, which moves the outputs one cycle later. The one exception to the quiet outputs is ``axi_arvalid`` during a reset of ``rst_n`` alone. An address that the block took by the edge that ends cycle a+1 stays valid until ``axi_arready``, as AXI requires, so ``axi_arvalid`` can also rise in a+2 itself. No later address is presented. The first request after reset is accepted normally and misses.
 
-``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets the record of which AXI IDs still owe read data, the address held on AR and the count of purge markers the node has sent. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
+``axi_rst_n`` must be asserted together with the L2 side of the AXI link, and only while ``rst_n`` is asserted too, because a walk cannot survive the loss of its read data. It resets the record of which AXI IDs still owe read data, the address held on AR and, at the edge that ends cycle a+1 for ``axi_rst_n`` low at the edge that ends cycle a, the count of purge markers the node has sent, so a marker sent in cycles a and a+1 still takes the old count. A reset of ``rst_n`` alone (the core is reset while the L2 runs) loses every outstanding request, walk, fill, command and ring flit held in the block. Reads that were outstanding on AXI at that moment are still owed by the L2, so after reset the block accepts their beats and drops them, and it reuses an ID only after that ID's last owed beat (RLAST). A node in reset accepts no flits and sends none. Its neighbours' commands that it held are lost, and their initiators retire them as failed (see the ring section).
 
 Ports
 -----

@@ -6,9 +6,9 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The clock before layout is missed. ``make synth`` (slow corner, RVT, 37,371 cells) gives -34.4 ps on 55 endpoints, all on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree, whose RTL has not changed since it gave +6.4 ps. That figure came from one draw of synthesis: the RTL that gave it gives -52.4 ps when synthesis keeps the best of four tries, and six other seeds with the reset inputs named gave -15.6 to -98.4 ps, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered (its estimate of the layout meets the clock by 3 ps). The core reset taken through the synchronizer's flops moved the draw. Without the reset inputs named to synthesis the block gave +1.2 ps but 38,336 cells, over the cell target, so they are named and the cell target is kept. Earlier, the walker's start pick and the 1 GiB array's path from the context table were fixed first, which left the range TLB at -44.6 ps on 59 endpoints, and four copies of the key page and a select tree took it to +6.4 ps after eight other variants (two and eight copies, split compares, an encoded index) missed by 19 to 55 ps. The routed layout of ``make pnr`` meets the clock at both corners (README).
-- Five units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``, measured before the range TLB's key copies and select tree), though the flat block (37,371) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,715 against 4,200: its largest items are the two response read multiplexers (about 700 cells), the per-slot walk-answer writes with the register in front of them (about 900) and the 332-bit snapshot compare (about 440), each needed by the interface or by the per-slot permission check. The range walker measures 2,290 against 2,100. Summing the fill offset into the VS offset register saved about 50 cells but missed the clock by 203 ps, because that register then drove the range TLB's 32-entry fill as well as the GPA add, so it was taken out again. The G-stage walk cache measures 2,810 against 2,700 (the stage-1 cache meets its share at 2,619): its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,617 against 3,500, because of the registered walk-cache fill (about 190 flops), and the AXI master with the fill queue 711 against 700.
-- The range TLB is the largest unit (9,582 cells kept, before the key copies and select tree). Most of it is its 4,400 flops, the 64 comparators (about 2,300 cells) and the 32-way select of offset and permissions (about 1,000). No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key page copies, comparators, select tree) has the block's least margin before layout and moves between runs.
+- The clock before layout is missed. ``make synth`` (slow corner, RVT, 37,371 cells) gives -34.4 ps on 55 endpoints, all on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree. The figure moves with the synthesis seed, and six other seeds on the same RTL gave -15.6 to -98.4 ps, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered (its estimate of the layout meets the clock by 3 ps). Without the reset inputs named to synthesis (``make synth SYNTH_RESETS=``) the block gives 37,188 cells and -43.0 ps, so naming them does not cause the miss. The walker's start pick and the 1 GiB array's path from the context table have been fixed. For the range TLB's path, four copies of the key page with a select tree were kept over two and eight copies, split compares and an encoded index, which missed by more. The routed layout of ``make pnr`` meets the clock at both corners (README).
+- Six units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``), though the flat block (37,371) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,998 against 4,200. Its largest items are the two response read multiplexers, the per-slot walk-answer writes with the register in front of them, the 332-bit snapshot compare and the four copies of the range TLB's stage-1 key page, each needed by the interface, by the per-slot permission check or by the range TLB's timing. The range walker measures 2,295 against 2,100. Summing the fill offset into the VS offset register would save a few cells, but that register would then drive the range TLB's 32-entry fill as well as the GPA add, which missed the clock, so it is not done. The G-stage walk cache measures 2,812 against 2,700 (the stage-1 cache meets its share at 2,594). Its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,653 against 3,500, because of the registered walk-cache fill (about 190 flops), the AXI master with the fill queue 709 against 700, and the range TLB 9,614 against 9,600.
+- The range TLB is the largest unit. Most of it is its 4,400 flops, the 64 comparators and the 32-way select of offset and permissions. No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key page copies, comparators, select tree) has the block's least margin before layout and moves between runs.
 
 Features and checks not done
 ----------------------------
@@ -30,15 +30,15 @@ Weaknesses found by review and tests
 - The top-level check of range hits allows a hit from any descriptor of a leaf node that was read after the last completed command covering it was issued, not only from the descriptor that the search used, and it accepts a hit from a command still in flight. A range entry that wrongly survives a command is therefore caught only where no later search read its leaf before the lookup, which the directed tests ``range_top`` and ``range_vsg`` arrange.
 - The top-level testbench allows up to 16 cycles of walker work per read when it bounds the time to a response. The specification gives no such figure, so the bound is the testbench's own allowance.
 - The Verilator builds of the top-level and 16-node ring testbenches take about five to seven minutes each on an idle machine, which is most of the time of ``make test``. On a machine loaded by other work the top-level build once passed 1,800 s and every top-level Verilator run was reported as failed without running, so the build limit is now 3,600 s (``BUILD_LIMIT`` in the Makefile).
-- With eight misses at once and G 4 KiB pages, the per-level walk caches give 5.94 reads per nested walk against 5.09 for the former unified cache (``nested_targets_concurrent``, review finding WC-3), because four walks in step can push the hot G level-1 pointer out of its four-entry group. A fill that becomes visible one cycle late can cost a walk in the same 2 MiB region 2 to 5 reads (WC-4). Both stay within the target of 8.
+- With eight misses at once and G 4 KiB pages, the walk caches give 5.94 reads per nested walk against 4.96 for one walk at a time (``nested_targets_concurrent``, review finding WC-3), because four walks in step can push the hot G level-1 pointer out of its four-entry group. A fill that becomes visible one cycle late can cost a walk in the same 2 MiB region 2 to 5 reads (WC-4). Both stay within the target of 8.
 - The walk-cache unit testbench's model follows the G-stage layout only. The stage-1 layout is checked by its bound checker and the hit-level counts.
 - The context table now allocates a missing current context one cycle after a snapshot's recompute, from registered masks, to keep the recompute off the 1 GiB array's path. A request accepted in the recompute cycle cannot hit an entry of its own context, and no fill can be written in that cycle, which ``a_recompute_no_fill`` asserts in every test. The lookup unit testbench no longer drives a fill in that cycle, because the top level cannot. This change, and the range TLB's four copies of the stage-1 key page with its select tree (compare and select still in stage 1, as DR-4 requires), were not given design reviews of their own, and the review finding FE-2 still lists an allocation in the recompute cycle among the cases it checked, which can no longer happen.
 
 Persist-ordering controller
 ---------------------------
 
-- The cell budget is met with little margin. ``make synth-persist`` gives 11,911 standard cells without the three register-file macros against 12,000, with a worst setup slack of +40.6 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone (11,853 for the same design with three more registers reset), so a small change can cross the budget. The linked-tracker structure (a next pointer per tracker and per-ID heads) was built and measured first, and gave the egress 5,771 cells against the queue's 3,951, so the queue was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
-- The kept run (``make synth-persist PERSIST_KEEP=1``, 12,625 cells) misses the clock on one endpoint by 40.2 ps, from the ``mem_b`` port into the trackers' B stage, which the flat run meets. Keeping the units apart gives up optimization across them, and the figure moves by tens of picoseconds with changes in other units. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 129.8 ps of setup slack at WC (README).
+- The cell budget is met with little margin. ``make synth-persist`` gives 11,911 standard cells without the three register-file macros against 12,000, with a worst setup slack of +40.6 ps and no failing endpoint. The figure moves by about a hundred cells with changes that leave the logic alone, so a small change can cross the budget. Trackers linked by a next pointer per tracker and per-ID heads were built and took more cells than the queue, which was kept without its epoch field (doc/design_review.rst, trackers section). The slot table's record stays in flops, because reading part of it from the data buffer's spare bits missed three timing figures (PS-3 to PS-5).
+- The kept run (``make synth-persist PERSIST_KEEP=1``, 12,625 cells) misses the clock on one endpoint by 40.2 ps, from the ``mem_b`` port into the trackers' B stage, which the flat run meets. Keeping the units apart gives up optimization across them, and the figure moves by tens of picoseconds with changes in other units. The routed layout of ``make pnr-persist`` meets the clock at both corners, with 116.2 ps of setup slack at WC (README).
 - An interconnect that stops answering one ID stops the block once that ID holds all 32 trackers, in hold too, because AXI has no way to take a write back. The watchdog reports it and enters hold, and the specification states the limit.
 - The rule that a second failure in hold lowers F cannot occur, because F equals D at hold entry and every failure is of epoch D, so no test reaches it. The trackers report epoch D as the epoch of every write that owes its B, so the epoch checker's ``a_out_at_drained`` holds by construction. The real check is the egress checker's ``a_issue_at_drained`` (every persistent write is taken in epoch D) with the epoch checker's own count of owed writes, in simulation only.
 - The persist-order proof (``make formal``, job ``persist_order``) runs at four slots, two port entries and 4-bit counts from one reset. It covers persist order and the drained pointer, not per-ID order, data, tags or the register block. Per-ID order rests on the checkers' ``a_issue_id_order`` and ``a_id_wait_older`` in simulation.

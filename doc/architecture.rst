@@ -758,7 +758,7 @@ and the README lists each measured figure with its make target.
      - 16 x (about 270 + 3 flit cycles)
    * - Reads per nested walk, random accesses in 1 GiB
      - 8
-     - Walk caches, 2.97 measured by ``make targets-nested``
+     - Walk caches, 2.99 measured by ``make targets-nested``
 
 A command that finds the engine busy also waits for the command in progress.
 That wait is reported as its own figure and is not part of the 300 cycles.
@@ -774,89 +774,73 @@ Cells by unit
 ~~~~~~~~~~~~~
 
 The flat ``make synth`` run is the figure of record: 37,371 cells. The table
-splits the block by unit with ``make synth SYNTH_KEEP="..."`` and every module
-below kept, which gives 38,174 cells in all, because synthesis cannot optimize
-across the kept borders. The kept run was made before the range TLB's key page
-copies and select tree were added, which took the flat figure from 36,995 to
-37,300 cells (37,371 now, with the reset inputs named to synthesis). The budget column shares out the 38,000 with a margin
-for those borders. The first column of figures is the same kept run on the
-design before the area work, at the default synthesis effort, and the second
-is the current design at the high effort that ``make synth`` now uses. In that
-run ``cpt_range_walker`` holds its two submodules, because keeping them apart
-adds about 200 cells at the new borders, and ``cpt_walk_probe`` counts with the
-page walker. The lookup front end was measured before its slot table became a
-module of its own, and ``cpt_lookup_slots`` counts with it.
+splits the block by unit with ``make synth SYNTH_KEEP="..."``, which keeps the
+first module of each row, and ``cpt_fill_queue``, as a level of hierarchy. The
+kept run gives 38,521 cells in all, because synthesis cannot optimize across
+the kept borders, and the budget column shares out the 38,000 with a margin
+for them. Apart from ``cpt_fill_queue``, which sits in the page walker, the
+other modules of a row are inside its first and count with it. The four copies of the range TLB's stage-1 key page sit in the lookup front
+end and count there. The page TLB's row includes its four macros, one cell
+each, which the block's figure leaves out.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 15
+   :widths: 55 15 15
 
    * - Unit (modules)
      - Budget
-     - Before
-     - Now
+     - Kept run
    * - Range TLB (``cpt_range_tlb``, ``cpt_plru_tree``)
      - 9,600
-     - 10,712
-     - 9,582
-   * - Range walker (``cpt_range_walker`` with its ``cpt_range_node_decode``
-       and ``cpt_range_grange``)
+     - 9,614
+   * - Range walker (``cpt_range_walker``, ``cpt_range_node_decode``,
+       ``cpt_range_grange``)
      - 2,100
-     - 2,544
-     - 2,290
+     - 2,295
    * - Shootdown engine (``cpt_shootdown``)
      - 800
-     - 766
-     - 689
-   * - Page TLB (``cpt_page_tlb`` and its two ``cpt_page_tlb_valid``)
+     - 688
+   * - Page TLB (``cpt_page_tlb``, its two ``cpt_page_tlb_valid``)
      - 3,900
-     - 6,814
-     - 2,925
-   * - Page TLB invalidation (``cpt_page_tlb_inv`` with its match units)
+     - 2,926
+   * - Page TLB invalidation (``cpt_page_tlb_inv`` and its match units)
      - 1,200
-     - 1,329
-     - 1,073
+     - 1,050
    * - 1 GiB array (``cpt_giga_array``)
      - 1,900
-     - 2,657
-     - 1,535
+     - 1,568
    * - Stage-1 walk cache (``cpt_walk_cache``)
      - 2,700
-     - 3,990
-     - 2,619
+     - 2,594
    * - G-stage walk cache (``cpt_walk_cache``)
      - 2,700
-     - 4,221
-     - 2,810
-   * - Page walker (``cpt_page_walker`` with ``cpt_walk_probe``)
+     - 2,812
+   * - Page walker (``cpt_page_walker``, ``cpt_walk_probe``)
      - 3,500
-     - 3,924
-     - 3,617
+     - 3,653
    * - Walk step (``cpt_walk_step``)
      - 800
-     - 821
-     - 682
+     - 696
    * - AXI master and fill queue (``cpt_axi_read``, ``cpt_fill_queue``)
      - 700
-     - 736
-     - 711
-   * - Lookup front end (``cpt_lookup`` with its ``cpt_lookup_slots``)
+     - 709
+   * - Lookup front end (``cpt_lookup``, ``cpt_lookup_slots``)
      - 4,200
-     - 5,312
-     - 4,715
+     - 4,998
    * - Context table (``cpt_context_table``)
      - 1,500
-     - 2,168
-     - 1,222
+     - 1,221
    * - Ring node (``cpt_ring_node``, ``cpt_ring_rx``)
      - 2,900
-     - 3,069
-     - 2,711
+     - 2,716
    * - Register block (``cpt_regs``)
      - 1,000
-     - 1,070
-     - 964
+     - 948
+   * - Top (``cpt_top``, the three reset synchronizers)
+     - none
+     - 37
 
-The G-stage walk cache, the page walker, the lookup, the range walker and the
-AXI master with the fill queue are still over their budgets, and
-doc/known_issues.rst says what a further saving in each would take.
+The range TLB, the range walker, the G-stage walk cache, the page walker, the
+AXI master with the fill queue and the lookup front end are over their
+budgets, and doc/known_issues.rst says what a further saving in each would
+take.

@@ -179,8 +179,7 @@ models run under ``make model``, outside CI.
        cells allowed in the layout configuration, and a context table so the
        flop arrays hold a 3-bit index instead of ASID and VMID. The estimate
        is now about 33,000.
-     - ``make synth`` measures 46,713 cells, so the target is missed
-       (doc/known_issues.rst).
+     - ``make synth`` (cell count in the README).
    * - DR-12
      - Stage 2 as planned was a 32-way select (about 0.55 ns), a 44-bit add
        (about 1.2 ns) and setup, about 1.95 ns against a 1.739 ns period.
@@ -190,8 +189,7 @@ models run under ``make model``, outside CI.
        for DR-4.
      - ``make targets`` (latency and rate, of range hits in
        ``range_targets``), top-level ``range_split`` (range hits). ``make
-       synth`` reports the range TLB's stage-1 path 146 ps short of the clock
-       without buffering (doc/known_issues.rst).
+       synth`` (the range TLB's stage-1 path, doc/known_issues.rst).
    * - DR-13
      - A ring command reaching a node whose engine is busy with a local scan
        waits about 270 cycles. Three such nodes push a 16-node shootdown from
@@ -523,9 +521,9 @@ models run under ``make model``, outside CI.
        hit multiplexer) stay, and the fill register adds about 190 flops, so
        the estimate did not close either budget.
      - missed target
-     - Measured in the kept run: 2,617 (stage-1) and 2,838 (G). The stage-1
-       cache meets its budget and the G cache stays over. Payloads in a
-       register-file macro were rejected for the extra probe cycle.
+     - In the kept run the stage-1 cache meets its budget and the G cache
+       stays over. Payloads in a register-file macro were rejected for the
+       extra probe cycle.
      - ``make synth SYNTH_KEEP="..."`` (doc/architecture.rst, cells by unit).
    * - WC-2
      - The plan counted 404 fewer compare bits. The level field was never

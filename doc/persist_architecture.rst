@@ -476,11 +476,10 @@ trackers.
 The proof is a k-induction with smtbmc and bitwuzla at depth 6, with helper
 invariants proved alongside (the ghost slot states match the table, the counts
 match the owed writes outside masked epochs, every tracker not expired holds
-epoch D, and the mask and the D-passed-F flag follow their rule). It took 43 s
-in ``make formal`` on commit 3476da3, beside the other three jobs, and the job
-alone passed again on e9403c1. Five cover statements (a persistent issue of a
-later epoch, D moving, the live limit reached, a discard answered in hold, a
-DURABLE answered OK) are reached within 16 steps, and each property failed on
+epoch D, and the mask and the D-passed-F flag follow their rule). Its run
+time is given with the other jobs in doc/formal.rst. Five cover statements (a
+persistent issue of a later epoch, D moving, the live limit reached, a discard
+answered in hold, a DURABLE answered OK) are reached within 16 steps, and each property failed on
 a deliberate fault in a copy of the RTL: an eligibility that ignores the epoch
 (``a_pick_order``) and a D that moves with one write still owed
 (``a_drained_owed``). The proof leaves out resets after the first cycle, the
@@ -546,9 +545,8 @@ issue until its B or expiry the write's epoch is D. The B stage and the expiry
 register take D (``epoch_slots_drained``) in the cycle of the B handshake or
 of the expiry. The egress checker asserts that every persistent write taken
 has epoch D, and the epoch checker's own count of owed writes would go below
-zero if a B were reported against another epoch. Without the 4-bit field the
-egress has 3,296 cells in ``make synth-persist PERSIST_KEEP=1`` on 93222c9,
-against 3,951 on 8888b5d.
+zero if a B were reported against another epoch. Leaving the 4-bit field out
+saves 128 flops with their input selects.
 
 Every take needs an empty AW register, so a write whose AW still waits there
 is the top tracker. The B match leaves the top tracker out while the AW
@@ -566,14 +564,14 @@ Because trackers are taken at issue and leave when the B is loaded upstream,
 a tracker is busy for the B latency plus three cycles. With 32 trackers, line
 writes keep one beat per cycle up to a B latency of 125 cycles. Test
 ``targets`` (``make targets-persist``) measures 1.000 beats per cycle in and out
-at a latency of 100 and 0.640 at 200, against the specification's 0.631.
+at a latency of 100 and 0.639 at 200, against the specification's 0.631.
 
 We also built trackers that never move, with a next-tracker pointer per
 tracker, a head, tail and ready bit per ID, and an age queue of outstanding
 writes for the B match and the watchdog. It sent one B per cycle for one ID,
 but its 832 flops cost about two cells each (the flops that synthesis picks
-have an inverted output), and ``make synth-persist PERSIST_KEEP=1`` gave the
-egress 5,771 cells on that version, which was not kept.
+have an inverted output), so that version took more cells than the queue and
+was not kept (doc/design_review.rst, trackers section).
 
 Watchdog
 ~~~~~~~~
@@ -628,27 +626,17 @@ Cells and timing
 macros, within the specification's budget of 12,000, with a worst setup slack
 of +40.6 ps at 575 MHz (ideal clock) and no endpoint that misses the clock.
 The worst path runs from the slot table's registered pick into the trackers'
-first bits. The margin under the budget is small, and the figure
-moves by about a hundred cells with changes that leave the logic alone (the
-same design with the three registers above still reset gave 11,853).
-
-Earlier figures of the same target show where the cells went. On 28c8908,
-before the slot table and egress reductions, it gave 13,810 cells. The egress
-output queue without data (8bf403c) accounts for about 500 of them: 12,731
-cells and +18.8 ps on 8bf403c against 13,233 cells and +7.1 ps on the commit
-before it. On 8888b5d it gave 12,490 cells and +16.6 ps. Dropping the epoch
-field of the trackers gave 11,935 cells and +33.0 ps (93222c9), and the pick
-replacement of the slot table alone cost 124 cells (12,614 on e9403c1 against
-12,490).
+first bits. The margin under the budget is small, and the figure moves by
+about a hundred cells with changes that leave the logic alone.
 
 With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
-optimization across them, commit 93222c9 gave 12,272 cells: the slot table
-3,961, the egress with its trackers 3,296, the epoch unit 1,819, the registers
-1,848 and the ingress 1,311. Its worst kept path, +54.2 ps, runs from the
-slot table's pick into the trackers' first bits. Note that the kept figures
-move from run to run of the same unit source (the slot table gave 4,084 in
-another run), while two flat runs of one source gave the same result. The
-flat epoch path also moves a long way with changes in other units.
+optimization across them, synthesis gives 12,625 cells: the slot table 4,346,
+the egress with its trackers 3,407, the registers 1,859, the epoch unit 1,742,
+the ingress 1,236 and the top 35, and the data buffer holds only its three
+macros. Its worst path misses the clock by 40.2 ps, from the ``mem_b`` port
+into the trackers' B stage, a path that the flat run meets
+(doc/known_issues.rst). The flat epoch path moves a long way with changes in
+other units.
 
 In the slot table 1,344 cells are the record flops (16 records of 84 bits),
 120 flops hold the age order and 80 the same-ID waits. The rest is the slot

@@ -6,9 +6,12 @@ simulation reaches only rarely. Each harness in ``formal/`` instantiates the
 RTL, drives every input freely except for the rules listed below, and states
 the properties as immediate assertions, because Yosys takes no temporal
 operators. The same properties run in simulation as concurrent SVA in the
-bound checkers. ``make formal`` runs the three SymbiYosys jobs side by side
-and fails on anything but a pass, so a counterexample, an induction that does
-not close, an error or the wall-clock limit all fail it.
+bound checkers. ``make formal`` runs the TLB's three SymbiYosys jobs
+(``walker``, ``shootdown`` and ``fill_race``) side by side with the
+persist-ordering controller's ``persist_order``, which
+doc/persist_architecture.rst describes, and fails on anything but a pass, so a
+counterexample, an induction that does not close, an error or the wall-clock
+limit all fail it.
 
 Sizes and abstractions
 ----------------------
@@ -118,17 +121,23 @@ in seconds. The depth in the ``.sby`` files is the induction length (12 for
    * - ``walker``
      - smtbmc yices, k = 12
      - proved
-     - 23 s
+     - 11 s
    * - ``shootdown``
      - abc pdr
      - proved
-     - 2 s
+     - 1 s
    * - ``fill_race``
      - smtbmc bitwuzla, k = 10
      - proved
-     - 28 s
+     - 14 s
+   * - ``persist_order``
+     - smtbmc bitwuzla, k = 6
+     - proved
+     - 62 s
 
-The three jobs run in parallel, so the target takes about 30 s.
+The four jobs run in parallel, so the target takes as long as
+``persist_order``. The times are those of one run on a machine that was also
+running synthesis.
 
 Each proof was checked against deliberate faults in a copy of the RTL (a fill
 offered in a bump cycle or with a stale epoch, an answer that ignores a mark

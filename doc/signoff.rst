@@ -34,9 +34,9 @@ later (about 150 ps), so most of its input bits need hold buffers. The
 resizer stops at a fifth of the cell count by default, which the lookup front
 end exceeds, so ``syn/pnr/hold_repair.tcl`` repeats the hold repair after the
 clock tree without that limit. The smaller units also have more port bits
-than one metal layer has tracks around their core (the shootdown engine has
-1,188 on a core of about 18 um by 18 um), so pins are placed on M4 and M6
-along the horizontal edges and on M5 and M7 along the vertical ones.
+than one metal layer has tracks around their core (the shootdown engine, for
+one), so pins are placed on M4 and M6 along the horizontal edges and on M5 and
+M7 along the vertical ones.
 
 Persist-ordering controller
 ---------------------------
@@ -54,24 +54,19 @@ The data buffer holds one 144-bit beat (128 data bits and 16 strobes) per
 slot position, 64 positions in all, split over three ``fakeregfile_64x64``
 macros of 64 bits each. The top 48 bits of the third macro are written as
 zero and never read. Each macro is 8.36 um by 28 um and is placed by the
-flow's macro placer with a 2 um halo. On the earlier run it put two of them on the
-left edge of a die of about 88 um by 88 um and the third in the bottom right
-corner. The write mask of every macro is tied high, so the router places one
-tie cell per mask pin.
+flow's macro placer with a 2 um halo. The write mask of every macro is tied
+high, so the router places one tie cell per mask pin.
 
 In the netlist the egress drives ``mem_w`` straight from the macros' read
 data, and the ingress writes ``l2_w`` straight into them, so both port budgets include a
 macro pin. The macros' clock-to-output of 218 ps and setup of 50 ps leave room
 for that inside the fifth of the period that the SDC gives the logic outside.
 
-Most of the growth from synthesis to layout (11,911 to 17,574 cells on the
-current RTL) is hold buffering. The buffer counts below were read on an earlier
-run of the flow, at 12,490 cells before layout. The resizer finds about 2,900 endpoints that
-miss hold after the clock tree and adds about 3,100 buffers, the hold-repair
-hook about 300 more and the repair after global routing about 240. The ports
-add to it, because an input arrives a fiftieth of the period after the clock
-edge while the registers see that edge a clock-tree latency later, as for the
-TLB's units.
+Most of the growth from synthesis to layout (11,911 to 17,574 cells) is hold
+buffering, added by the resizer after the clock tree, by the hold-repair hook
+and by the repair after global routing. The ports add to it, because an
+input arrives a fiftieth of the period after the clock edge while the
+registers see that edge a clock-tree latency later, as for the TLB's units.
 
 Corners and timing
 ------------------

@@ -779,9 +779,10 @@ first module of each row, and ``cpt_fill_queue``, as a level of hierarchy. The
 kept run gives 38,521 cells in all, because synthesis cannot optimize across
 the kept borders, and the budget column shares out the 38,000 with a margin
 for them. Apart from ``cpt_fill_queue``, which sits in the page walker, the
-other modules of a row are inside its first and count with it. The four copies of the range TLB's stage-1 key page sit in the lookup front
-end and count there. The page TLB's row includes its four macros, one cell
-each, which the block's figure leaves out.
+other modules of a row are inside its first and count with it. The four copies
+of the range TLB's stage-1 key page sit in the lookup front end and count
+there. The page TLB's row includes its four macros, one cell each, which the
+block's figure leaves out.
 
 .. list-table::
    :header-rows: 1

@@ -6,8 +6,8 @@ Each line gives the issue and its reason. Tests named here still run in ``make t
 Targets missed
 --------------
 
-- The clock before layout is missed. ``make synth`` (slow corner, RVT, 37,371 cells) gives -34.4 ps on 55 endpoints, all on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree. The figure moves with the synthesis seed, and six other seeds on the same RTL gave -15.6 to -98.4 ps, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered (its estimate of the layout meets the clock by 3 ps). Without the reset inputs named to synthesis (``make synth SYNTH_RESETS=``) the block gives 37,188 cells and -43.0 ps, so naming them does not cause the miss. The walker's start pick and the 1 GiB array's path from the context table have been fixed. For the range TLB's path, four copies of the key page with a select tree were kept over two and eight copies, split compares and an encoded index, which missed by more. The routed layout of ``make pnr`` meets the clock at both corners (README).
-- Six units are over their share of the cell budget in the kept run of doc/architecture.rst (``make synth SYNTH_KEEP="..."``), though the flat block (37,371) is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end measures 4,998 against 4,200. Its largest items are the two response read multiplexers, the per-slot walk-answer writes with the register in front of them, the 332-bit snapshot compare and the four copies of the range TLB's stage-1 key page, each needed by the interface, by the per-slot permission check or by the range TLB's timing. The range walker measures 2,295 against 2,100. Summing the fill offset into the VS offset register would save a few cells, but that register would then drive the range TLB's 32-entry fill as well as the GPA add, which missed the clock, so it is not done. The G-stage walk cache measures 2,812 against 2,700 (the stage-1 cache meets its share at 2,594). Its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker measures 3,653 against 3,500, because of the registered walk-cache fill (about 190 flops), the AXI master with the fill queue 709 against 700, and the range TLB 9,614 against 9,600.
+- The clock before layout is missed. ``make synth`` (slow corner, RVT, 37,371 cells) gives -34.4 ps on 55 endpoints, all on the range TLB's stage-1 path from a copy of the key page through the compares and the select tree. The figure moves with the synthesis seed, and six other seeds on the same RTL gave -15.6 to -98.4 ps, because synthesis sizes for its own layout estimate, which buffers large nets, while the report times them unbuffered (its estimate of the layout meets the clock by 3 ps). Naming the reset inputs to synthesis does not cause the miss, because the block misses by more without them (tools/README.rst). The walker's start pick and the 1 GiB array's path from the context table have been fixed. For the range TLB's path, four copies of the key page with a select tree were kept over two and eight copies, split compares and an encoded index, which missed by more. The routed layout of ``make pnr`` meets the clock at both corners (README).
+- Six units are over their share of the cell budget in the kept run (``make synth SYNTH_KEEP="..."``, figures in doc/architecture.rst, cells by unit), though the flat block is under both the specification's 38,000 and the 37,600 held for margin. The lookup front end is the furthest over. Its largest items are the two response read multiplexers, the per-slot walk-answer writes with the register in front of them, the 332-bit snapshot compare and the four copies of the range TLB's stage-1 key page, each needed by the interface, by the per-slot permission check or by the range TLB's timing. In the range walker, summing the fill offset into the VS offset register would save a few cells, but that register would then drive the range TLB's 32-entry fill as well as the GPA add, which missed the clock, so it is not done. The G-stage walk cache is over while the stage-1 cache is not. Its payloads and hit multiplexer are most of what is left, and moving them into a register-file macro would cost a cycle per probe. The page walker is over because of the registered walk-cache fill (about 190 flops), the AXI master with the fill queue by a few cells, and the range TLB for the reasons in the next item.
 - The range TLB is the largest unit. Most of it is its 4,400 flops, the 64 comparators and the 32-way select of offset and permissions. No further saving was found that keeps the 32 entries in flops with their comparators and the three-cycle hit. Its stage-1 path (key page copies, comparators, select tree) has the block's least margin before layout and moves between runs.
 
 Features and checks not done

@@ -479,11 +479,11 @@ match the owed writes outside masked epochs, every tracker not expired holds
 epoch D, and the mask and the D-passed-F flag follow their rule). Its run
 time is given with the other jobs in doc/formal.rst. Five cover statements (a
 persistent issue of a later epoch, D moving, the live limit reached, a discard
-answered in hold, a DURABLE answered OK) are reached within 16 steps, and each property failed on
-a deliberate fault in a copy of the RTL: an eligibility that ignores the epoch
-(``a_pick_order``) and a D that moves with one write still owed
-(``a_drained_owed``). The proof leaves out resets after the first cycle, the
-data path, the register block, the barrier tags and more than four slots.
+answered in hold, a DURABLE answered OK) are reached within 16 steps, and each
+property failed on a deliberate fault in a copy of the RTL: an eligibility that
+ignores the epoch (``a_pick_order``) and a D that moves with one write still
+owed (``a_drained_owed``). The proof leaves out resets after the first cycle,
+the data path, the register block, the barrier tags and more than four slots.
 
 Egress and trackers
 -------------------
@@ -633,10 +633,9 @@ With ``PERSIST_KEEP=1``, which keeps the units apart and so gives up some
 optimization across them, synthesis gives 12,625 cells: the slot table 4,346,
 the egress with its trackers 3,407, the registers 1,859, the epoch unit 1,742,
 the ingress 1,236 and the top 35, and the data buffer holds only its three
-macros. Its worst path misses the clock by 40.2 ps, from the ``mem_b`` port
-into the trackers' B stage, a path that the flat run meets
-(doc/known_issues.rst). The flat epoch path moves a long way with changes in
-other units.
+macros. Its worst path, from the ``mem_b`` port into the trackers' B stage,
+misses the clock, where the flat run meets it (doc/known_issues.rst). The flat
+epoch path moves a long way with changes in other units.
 
 In the slot table 1,344 cells are the record flops (16 records of 84 bits),
 120 flops hold the age order and 80 the same-ID waits. The rest is the slot
